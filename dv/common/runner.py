@@ -1,0 +1,92 @@
+"""Build and run helpers shared by every cocotb test."""
+
+import os
+import re
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+DV = ROOT / "dv"
+BUILD = ROOT / "build"
+
+
+def read_filelist(path):
+    """Return the source paths of a .f file, resolved against the repository root."""
+    sources = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+") or line.startswith("-"):
+            continue
+        sources.append(ROOT / line)
+    return sources
+
+
+def run_cocotb(
+    name,
+    toplevel,
+    sources,
+    test_module,
+    parameters=None,
+    defines=None,
+    sva=True,
+    testcase=None,
+    seed=1,
+    extra_build_args=(),
+    plusargs=(),
+):
+    """Build one Verilator model under build/<name> and run a cocotb module on it.
+
+    Assertions are on, the model starts from random register and memory
+    contents, and a failing cocotb test fails the caller through results.xml.
+    """
+    build_dir = BUILD / name
+    all_sources = [Path(s) for s in sources] + read_filelist(DV / "macros.f")
+    if sva:
+        all_sources += read_filelist(DV / "sva" / "sva.f")
+    build_args = [
+        "--assert",
+        "--timing",
+        "-Wno-fatal",
+        "-Wno-WIDTHTRUNC",
+        "-Wno-WIDTHEXPAND",
+        "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM",
+        "-Wno-PINCONNECTEMPTY",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        "-O2",
+        "-CFLAGS",
+        "-O1",
+    ] + list(extra_build_args)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in dict.fromkeys(all_sources)],
+        includes=[str(RTL)],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=build_args,
+        build_dir=str(build_dir),
+        timescale=("1ns", "1ps"),
+        always=False,
+    )
+    module_dir = str(Path(test_module).parent) if os.sep in str(test_module) else None
+    results = runner.test(
+        test_module=Path(test_module).stem if module_dir else test_module,
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        test_dir=str(build_dir),
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT), str(DV), module_dir or ""])},
+    )
+    text = Path(results).read_text()
+    failures = len(re.findall(r"<failure", text)) + len(re.findall(r"<error", text))
+    tests = len(re.findall(r"<testcase", text))
+    assert tests > 0, f"{name}: no cocotb test ran"
+    assert failures == 0, f"{name}: {failures} of {tests} cocotb tests failed, see {results}"

@@ -1,0 +1,1 @@
+dv/macros/fakeram7_2048x39.v

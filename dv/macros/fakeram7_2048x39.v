@@ -1,0 +1,34 @@
+// ASAP7 fakeram7_2048x39 simulation model
+
+// The platform's own model ORs a write into the old word, so simulation uses
+// this one. Synthesis and layout read the platform LEF and Liberty instead.
+module fakeram7_2048x39 (
+    output reg [38:0] rd_out,
+    input wire [10:0] addr_in,
+    input wire we_in,
+    input wire [38:0] wd_in,
+    input wire clk,
+    input wire ce_in
+);
+
+  // Address A of a macro-built ptr_ram is word A % 2048 of
+  // <ram>.g_macro.g_row[A / 2048].g_col[C].u_macro.mem, where column C holds
+  // data bits 39*C+38 down to 39*C and the pad bits of the last column are
+  // zero. A flop-built ptr_ram holds word A in <ram>.g_flop.mem[A].
+  reg [38:0] mem[0:2047]  /*verilator public_flat_rw*/;
+
+  // Write or read one word
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        // Read data is not specified on a write cycle, so drive X to expose
+        // any caller that uses it.
+        rd_out <= 39'bx;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+// Single-port RAM wrapper
+
+module ptr_ram #(
+    parameter DEPTH = 2048,
+    parameter WIDTH = 39,
+    // Derived from DEPTH and never overridden
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input wire clk,
+    input wire en,
+    input wire we,
+    input wire [ADDR_WIDTH-1:0] addr,
+    input wire [WIDTH-1:0] wdata,
+    output wire [WIDTH-1:0] rdata
+);
+
+  localparam FLOP_LIMIT = 4096;
+  localparam MACRO_DEPTH = 2048;
+  localparam MACRO_WIDTH = 39;
+  localparam MACRO_ADDR_WIDTH = 11;
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  generate
+    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flop
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      // Write or read one word
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
+
+    end else begin : g_macro
+      wire [MACRO_ADDR_WIDTH-1:0] macro_addr;
+      wire [ROW_WIDTH-1:0] row_select;
+      wire [PADDED_WIDTH-1:0] padded_wdata;
+      wire [ROWS*PADDED_WIDTH-1:0] row_rdata;
+      reg [ROW_WIDTH-1:0] row_reg;
+
+      // Split the address into row and word
+      if (ROWS > 1) begin : g_split
+        assign macro_addr = addr[MACRO_ADDR_WIDTH-1:0];
+        assign row_select = addr[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      end else if (ADDR_WIDTH < MACRO_ADDR_WIDTH) begin : g_short
+        assign macro_addr = {{(MACRO_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, addr};
+        assign row_select = {ROW_WIDTH{1'b0}};
+      end else begin : g_single
+        assign macro_addr = addr;
+        assign row_select = {ROW_WIDTH{1'b0}};
+      end
+
+      // Tile rows and columns
+      genvar row;
+      genvar column;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        localparam [ROW_WIDTH-1:0] ROW_INDEX = row;
+
+        wire row_enable;
+
+        assign row_enable = en && (row_select == ROW_INDEX);
+
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_col
+          fakeram7_2048x39 u_macro (
+              .rd_out (row_rdata[row*PADDED_WIDTH+column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .addr_in(macro_addr),
+              .we_in  (we),
+              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .clk    (clk),
+              .ce_in  (row_enable)
+          );
+        end
+      end
+
+      // Track the row of the last read
+      always @(posedge clk) begin
+        if (en && !we) begin
+          row_reg <= row_select;
+        end
+      end
+
+      // Pad the last column and select the row read
+      if (PADDED_WIDTH > WIDTH) begin : g_pad
+        // The pad bits of the last column are written as zero and never read.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [PADDED_WIDTH-1:0] selected_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign padded_wdata = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wdata};
+        assign selected_rdata = row_rdata[row_reg*PADDED_WIDTH+:PADDED_WIDTH];
+        assign rdata = selected_rdata[WIDTH-1:0];
+      end else begin : g_no_pad
+        assign padded_wdata = wdata;
+        assign rdata = row_rdata[row_reg*PADDED_WIDTH+:PADDED_WIDTH];
+      end
+
+    end
+  endgenerate
+
+endmodule
