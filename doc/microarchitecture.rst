@@ -1,0 +1,398 @@
+Innisfail-PTR microarchitecture
+===============================
+
+The gate is a fixed-latency pipeline. A message is admitted only when the
+eight-cycle output windows that open 24 cycles later on both output streams
+are sure to be free, and once admitted it never stalls. Every table that
+changes under traffic has one read-modify-write pipeline in its owning unit,
+and every access to the table goes through it. This document describes the
+units and the signals that pass between them, with the cycle at which each
+is valid. Cycle names are those of the interface specification: ``c0`` is
+the cycle of a message's first beat.
+
+.. code-block:: text
+
+    s_ord --> ptr_ingress --fields--> ptr_chk --outcome--> ptr_egress --> m_exch
+                 |   ^ admit           | ^ |                  ^  ^   +--> m_client
+                 |   +-----------------+-+-+------------------+  | generated cancels
+                 +--payload beats------+-+-+---------------------+
+                          lookups      v | v order op            |
+                                  ptr_ref  +- ptr_exp <--+        |
+                                     ^     +- ptr_ord ---+--------+
+    s_fb  --> ptr_fb --session lookup+           ^        |
+                 +--match op---------------------+        |
+                 +--increase op, release op---------------+
+    APB  <--> ptr_ctl --kill, reject-new, host table ops, timebase--> all units
+              ^ fault events from every unit
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Owns
+     - Does
+   * - ``ptr_ingress``
+     - inbound sequence table, frame replay buffer
+     - Frames ``s_ord`` through ``ptr_framer``, admission, field extraction,
+       format verdict, sequence check, payload beats to egress
+   * - ``ptr_ref``
+     - session, instrument and account tables, two banks each
+     - Lookups at fixed offsets, feedback session lookups, shadow writes,
+       swap and bank copy, scrub
+   * - ``ptr_chk``
+     - throttle table, order multiplier
+     - Static checks, thresholds, order op issue, the accept decision at
+       ``c16``, reason code
+   * - ``ptr_exp``
+     - exposure table, position table
+     - Read-modify-write pipelines with forwarding, credit and position
+       checks, increases, releases, snapshot and restore
+   * - ``ptr_ord``
+     - order key table, order data table, free-slot list, age queue
+     - Key lookup, duplicate detection, insert, update, delete, feedback
+       match, age timer, walker and mass cancel
+   * - ``ptr_fb``
+     - feedback sequence table, feedback multiplier
+     - Frames and parses ``s_fb``, session lookup, increase, match and
+       release ops, feedback faults
+   * - ``ptr_egress``
+     - payload buffer, output queues, generated-cancel queue, outbound
+       sequence tables
+     - Builds rejects, generated cancels and notices, stamps sequence
+       numbers, skid buffers, backlog report to admission
+   * - ``ptr_ctl``
+     - registers, kill and reject-new arrays, error log
+     - APB slave, timebase, host table commands, recovery, mass-cancel
+       start, counters, ``irq``
+
+Shared modules: ``ptr_ram`` (one-port RAM wrapper, flops up to 4,096 bits,
+``fakeram7_2048x39`` tiles above), ``ptr_secded_enc`` and ``ptr_secded_dec``
+(Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
+stages) and ``ptr_framer``.
+
+Timebase and phase
+------------------
+
+``ptr_ctl`` drives ``phase``, which is 0 in the first cycle after reset and
+toggles every cycle, and ``now``, a 64-bit cycle counter that is 0 in the
+first cycle after reset. Cycles with ``phase`` 0 are read cycles of every
+table pipeline and cycles with ``phase`` 1 write cycles. Both inputs admit a
+first beat only in a read cycle, so ``c0`` and ``c12`` of every message are
+read cycles.
+
+Order timeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Signals valid
+     - Work
+   * - c0
+     - ``s_ord`` beat 0
+     - Admission, header captured
+   * - c1
+     - ``slot_valid``, ``slot_gen``, ``slot_buf``, ``fld_session``,
+       ``fld_type``
+     - ``ptr_ref`` reads the session entry, latches the bank;
+       ``ptr_ingress`` reads the inbound sequence entry
+   * - c2
+     - ``fld_seq``, ``fld_clord``
+     - ``ptr_ord`` starts its key lookup
+   * - c3
+     - ``fld_instrument``, ``fld_side``
+     - ``ptr_ref`` reads the instrument entry
+   * - c4
+     - ``fld_price``, ``fld_quantity``; ``ses_*``
+     - ``ptr_ref`` reads the account entry; ``ptr_chk`` starts the
+       multiplier and reads the throttle entry
+   * - c7
+     - ``lim_*``; product
+     - Static checks and thresholds
+   * - c9
+     - ``fmt_valid``, ``fmt_void``, ``fmt_reason``
+     - Format verdict; ``ptr_ingress`` writes the sequence entry
+   * - c12 (A)
+     - ``op_*``
+     - Order op issued to ``ptr_exp`` and ``ptr_ord`` (read cycle)
+   * - c15 (X1)
+     - ``exp_*``, ``ord_*``; ``kq_*`` index
+     - Table checks against merged values; kill and reject-new sampled
+   * - c16 (X2)
+     - ``commit_valid``, ``commit_accept``
+     - Decision; tables commit with it
+   * - c17
+     - ``out_*``
+     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``
+   * - c23
+     - 
+     - Egress loads the first output beat
+   * - c24
+     - ``m_exch`` or ``m_client`` beat 0
+     - First beat out
+
+The ``fld_*`` outputs of ``ptr_ingress`` are registers that take the value
+of their beat in the cycle after the beat and hold it until the next
+message's same beat arrives, so a field is stable from the cycle given above
+for at least eight cycles. A consumer samples at its fixed cycle.
+
+``op_valid`` is set for every slot that carries a message whose format,
+session and sequence checks pass and whose session and sequence entries read
+without an uncorrectable error, whatever other checks fail, so that the table
+results needed for the reason code exist. It is clear for voided slots and
+generated cancels. ``commit_accept`` is set only for messages that are
+forwarded.
+
+Interfaces
+----------
+
+Admission (``ptr_egress`` to ``ptr_ingress``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``exch_backlog`` and ``client_backlog`` are, from registers, the beats held
+in egress for each stream (queued or in the skid buffer) that have not yet
+left. With ``N`` the number of slots admitted in the last 23 cycles whose
+outcome has not yet reached egress, a first beat is admitted in cycle ``t``
+only when ``backlog + 8 × N ≤ 24`` for both streams. This is exact for the
+worst case in which every slot in flight uses both streams, and it keeps every
+outcome at ``c24`` whenever the streams were ready.
+
+``buf_free`` and ``buf_free_slot`` name a free payload slot. ``buf_alloc``
+pulses in ``c0`` of a message slot and claims it. ``pay_*`` writes one beat
+of that slot per cycle. Beats of a short frame that never arrived are written
+as zero before ``c9``. A slot is freed when its message has left, or when its
+outcome is ``VOID`` or a reject has been built.
+
+``gc_pending`` is set while a generated cancel waits in the egress queue and
+has not been claimed. ``gc_claim`` pulses in ``c0`` of a generated-cancel
+slot. Egress pops the queue head when that slot's outcome arrives.
+
+Slot and fields (``ptr_ingress`` to ``ptr_ref``, ``ptr_chk``, ``ptr_ord``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``slot_valid`` pulses in ``c1`` of every slot. ``slot_gen`` marks a
+generated-cancel slot, which has no message and no lookups. ``fmt_valid``
+pulses in ``c9`` of every slot with ``fmt_void`` (the slot was abandoned
+because a beat came late, and will come back as a new slot) and
+``fmt_reason`` (0, or the lowest of codes 0x01 to 0x08 that applies, where
+0x08 is only for an uncorrectable error in the inbound sequence or session
+entry). ``ptr_ingress`` computes bad session from the range and from
+``ses_enabled`` and ``ses_error``.
+
+Reference lookups (``ptr_ref``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ses_*`` is valid in ``c4`` (``ses_valid`` pulses). ``ses_account`` is the
+account field of the entry, and an entry whose account is at or above
+``NUM_SESSIONS`` is reported not enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
+in ``c7`` and holds the instrument entry (with ``ins_in_range`` for the index
+check) and the account entry of the session's account. Every ``*_error`` is
+an uncorrectable error in that entry.
+
+``fbs_req_valid`` with ``fbs_session`` asks for a session entry of the
+active bank; ``fbs_rsp_valid`` returns it exactly three cycles later. ``ptr_fb``
+raises the request only in read cycles (even), while the order stream reads
+the session table in ``c1`` (odd), so the two never meet on the one-port
+session table.
+
+Kill and reject-new (``ptr_chk`` to ``ptr_ctl``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``c15`` ``ptr_chk`` drives ``kq_session`` and ``kq_account``; ``ptr_ctl``
+returns the ``kq_*`` bits combinationally from its registers, and
+``ptr_chk`` registers them at the end of ``c15``.
+
+Order op (``ptr_chk`` to ``ptr_exp`` and ``ptr_ord``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``op_valid``, ``op_kind``
+     - ``c12``; new, cancel or replace
+   * - ``op_session``, ``op_account``, ``op_clord``
+     - Key and owner
+   * - ``op_instrument``, ``op_side``
+     - Instrument index and side (1 sell)
+   * - ``op_price``, ``op_quantity``, ``op_notional``
+     - Price, quantity (new total for replace) and their product
+   * - ``op_credit_thr``
+     - Credit limit of the side minus ``op_notional``, or 0 when the
+       notional exceeds the limit (``ptr_chk`` then fails credit itself)
+   * - ``op_position_thr``
+     - Signed: maximum long minus quantity for a buy, maximum short minus
+       quantity for a sell
+
+``ptr_exp`` answers in ``c15``: ``exp_credit_ok`` is open + executed of the
+side at most ``op_credit_thr``; ``exp_position_ok`` is, for a buy, executed
+net + open buy at most ``op_position_thr``, for a sell open sell − executed
+net at most ``op_position_thr``; ``exp_full`` is no position way for a new
+key; ``exp_error`` is a poisoned exposure or position value. Cancels make no
+exposure change and report ok.
+
+``ptr_ord`` answers in ``c15`` with ``ord_status`` (ok, duplicate, unknown,
+pending, mismatch, too small, full) and ``ord_error``.
+
+In ``c16`` ``commit_valid`` with ``commit_accept`` tells both tables whether
+to apply the op. On accept, ``ptr_exp`` adds ``op_notional`` to the side's
+open notional and ``op_quantity`` to the side's open quantity, allocating the
+position way if needed. ``ptr_ord`` inserts a new order (pending new), or
+marks pending cancel, or marks pending replace with the new terms.
+
+Feedback ops (``ptr_fb`` to ``ptr_exp`` and ``ptr_ord``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``inc_*``, ``rel_*`` and ``match_*`` are valid-ready requests. The table unit
+raises ``*_ready`` in the read cycle in which it issues the op. Priority in
+each table is fixed: the order op at ``c12``, then increase (``ptr_exp``) or
+match (``ptr_ord``), then release, then scrub or walker, then host. The
+increase adds ``inc_notional`` to executed notional of the side and
+``inc_quantity`` to executed net (subtracts for a sell), allocating the
+position way if needed. The release subtracts ``rel_notional`` from open
+notional and ``rel_quantity`` from the side's open quantity, saturating at
+zero.
+
+``ptr_fb`` raises ``inc_valid`` and ``match_valid`` in the cycle after the
+frame's last beat, once the frame has passed its checks, so both issue in
+the first read cycle after the last beat that carries no order op.
+
+The match result ``mres_*`` is the order entry as it was before the match
+(``mres_found`` clear if the key is absent), ``mres_applied`` tells whether
+the change was allowed by the order's state, and ``mres_valid`` pulses four
+cycles after the match issued. Results come back in issue order.
+``ptr_fb`` computes the release from the result and raises ``rel_valid``.
+
+Host table ops (``ptr_ctl`` to every unit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``host_req_valid`` pulses for one cycle with the table, operation, index,
+key and data. Only the unit that owns the table takes it; it holds it in a
+one-entry register, runs it through the table's pipeline at the lowest
+priority, and pulses ``host_rsp_valid`` with ``host_rsp_status`` and
+``host_rsp_data``. ``ptr_ctl`` issues no other request until the response.
+A swap is sent with the table code of any reference table and answered by
+``ptr_ref``. A request for a table a unit does not own is ignored by it.
+
+Table ownership: session, instrument and account (``ptr_ref``); inbound
+sequence (``ptr_ingress``); throttle (``ptr_chk``); exposure and position
+(``ptr_exp``); order (``ptr_ord``); feedback sequence (``ptr_fb``); exchange
+and client sequence (``ptr_egress``).
+
+Faults (every unit to ``ptr_ctl``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit drives one ``fault`` bus: valid, global, cause, table, account and
+entry fields (``PTR_FAULT_*`` in the definitions header), valid for one cycle
+per event. A unit that can raise two events in one cycle queues them. The
+cause ``ECC_SINGLE`` is only counted; every other cause is logged and sets
+reject-new of the account, or of the global scope when the global bit is set.
+``ptr_ctl`` sets the reject-new bit in the cycle after the event.
+
+Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ptr_ctl`` sets the kill of the scope, then pulses ``mc_valid``. The walker
+in ``ptr_ord`` marks matches pending cancel only when ``gc_room`` covers a
+whole visit, pushes each onto ``gc_push_*``, and pulses ``mc_done`` after a
+pass that found no order of the scope open.
+
+Table pipelines
+---------------
+
+The exposure, position, order key and order data tables each have one
+read-modify-write pipeline. An op reads in a read cycle ``A``, gets data in
+``A+1``, is corrected in ``A+2``, merges and checks in ``A+3`` (X1), commits
+in ``A+4`` (X2) and writes in the write cycle ``A+5``. One op enters every
+two cycles, so the ops whose writes land after a given op's read are exactly
+those issued two and four cycles before it. The op issued four cycles before
+has already written when the younger op merges, so each op's result is kept
+in a forwarding register for two cycles after its write. The merge takes the
+youngest matching forwarding register, else the corrected SRAM word. The
+poison bit of the chosen source travels with the value, and only a restore
+clears it.
+
+These rules were model-checked before the RTL was written, with the Murphi
+models in ``formal/murphi`` (``make model``). ``table_pipeline.m`` runs the
+pipeline cycle by cycle with two entries, an order op in its fixed slot with
+a free commit decision, increases, releases, scrub and restore in the other
+read cycles, and double-bit errors landing in the SRAM at any time. It
+checks that every op's merged value equals the serial application of every
+earlier committed op, and that poison is never lost. Its first run found that
+forwarding only from the ops still in the pipeline misses the op issued four
+cycles earlier, which is why results are kept past the write. The model
+leaves out the real arithmetic (values saturate at 2), table indexing and
+hashing, and the second table. ``order_protocol.m`` runs one client order key
+between the gate and an exchange that may accept, reject, fill in parts and
+cancel on its own, with requests and answers in order-preserving channels and
+a mass cancel. It checks that feedback always finds an order in a state that
+allows it, that open exposure never goes below zero and returns to zero when
+the order ends, that with nothing in flight the gate agrees with the
+exchange, and that a completed mass cancel leaves nothing live. Its first run
+showed that an exchange cancelling an order on its own while the gate's
+cancel was in flight leads to an exchange reject that matches nothing; the
+cancel-ack's kind byte now tells the two apart. It leaves out sequence
+numbers, fills at a price other than the order's, and more than one key.
+
+Tables
+------
+
+Every word is 32 data bits with seven check bits. Entries of several words
+are read and written in one access across parallel macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Unit
+     - Entries (default)
+     - Words
+   * - Inbound sequence, feedback sequence
+     - ptr_ingress, ptr_fb
+     - 1,024
+     - 1
+   * - Throttle
+     - ptr_chk
+     - 1,024
+     - 2
+   * - Exchange and client sequence
+     - ptr_egress
+     - 1,024 each
+     - 1
+   * - Session
+     - ptr_ref
+     - 1,024 x 2 banks
+     - 2
+   * - Instrument
+     - ptr_ref
+     - 16,384 x 2 banks
+     - 4
+   * - Account
+     - ptr_ref
+     - 1,024 x 2 banks
+     - 8
+   * - Exposure
+     - ptr_exp
+     - 1,024
+     - 8
+   * - Position
+     - ptr_exp
+     - 2 banks x 2,048 sets x 4 ways
+     - 7 per way
+   * - Order key
+     - ptr_ord
+     - 4 banks x 4,096 buckets x 4 ways
+     - 2 per way
+   * - Order data
+     - ptr_ord
+     - 32,768
+     - 8
+   * - Free-slot list, age queue
+     - ptr_ord
+     - 32,768 and 16,384
+     - 1

@@ -1,0 +1,36 @@
+# OpenROAD flow configuration for ptr_top on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME = ptr_top
+export DESIGN_NICKNAME = ptr
+
+export PTR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(PTR_ROOT)/,$(filter rtl/%.v,$(shell cat $(PTR_ROOT)/rtl/ptr.f)))
+export VERILOG_INCLUDE_DIRS = $(PTR_ROOT)/rtl
+export SDC_FILE = $(PTR_ROOT)/syn/constraint.sdc
+
+# Reduced sizes for layout runs are passed here, for example
+# VERILOG_TOP_PARAMS = NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
+export VERILOG_TOP_PARAMS ?=
+
+# SRAM macros behind ptr_ram
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Front end and adders
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 2 2
