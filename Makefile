@@ -6,7 +6,7 @@ MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
 
-.PHONY: lint elab test
+.PHONY: lint elab test model ci synth mutants
 
 # Lint the default and minimum-size builds
 lint:
@@ -20,3 +20,14 @@ elab:
 # Run every unit and top-level test
 test:
 	python3 -m pytest -v dv
+
+# Model-check the protocol models (outside CI)
+model:
+	scripts/model.sh build/model formal/murphi/order_protocol.m formal/murphi/table_pipeline.m
+
+# Checks run by continuous integration
+ci: lint test elab
+
+# Synthesize the full-size design and time it at the slow corner (outside CI)
+synth:
+	scripts/synth.sh build/syn

@@ -7,9 +7,10 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+# A mutant run points these at a modified copy of rtl/ and its own build folder
+RTL = Path(os.environ.get("PTR_RTL_DIR", ROOT / "rtl"))
 DV = ROOT / "dv"
-BUILD = ROOT / "build"
+BUILD = Path(os.environ.get("PTR_BUILD_DIR", ROOT / "build"))
 
 
 def read_filelist(path):
@@ -19,7 +20,10 @@ def read_filelist(path):
         line = line.split("//")[0].strip()
         if not line or line.startswith("+") or line.startswith("-"):
             continue
-        sources.append(ROOT / line)
+        if line.startswith("rtl/"):
+            sources.append(RTL / line[len("rtl/"):])
+        else:
+            sources.append(ROOT / line)
     return sources
 
 

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants.
+
+draw: pick lines of the unit RTL once with shuf (a fixed random source),
+half of them control lines, choose each line's fault from a fixed operator
+list, and append the rows to dv/mutants.tsv. Existing rows are kept; later
+draws only add rows.
+
+run: apply each row enabled for CI to a copy of rtl/, build and run the
+row's test on it, and report killed or survived. A copy that does not build
+is reported as such and counts as neither.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "class", "file", "old", "new", "test", "in_ci"]
+
+UNITS = ["ingress", "framer", "ref", "chk", "exp", "ord", "fb", "egress", "ctl"]
+
+# Fault operators, tried in this order on each drawn line
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("band-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bor-band", r"(?<=\s)\|(?=\s)", "&"),
+    ("add-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-add", r"(?<=\s)-(?=\s)", "+"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("gt-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("lt-gt", r"(?<=\s)<(?=\s)", ">"),
+    ("not-drop", r"!(?=[A-Za-z_(])", ""),
+    ("inv-drop", r"~(?=[A-Za-z_(])", ""),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|phase|busy|pend|accept|commit|kill|reject|full|empty"
+    r"|count|_ptr|\bif\b|\bcase\b|_en\b|\bwe\b|done|start|last|first|admit|slot"
+)
+SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|parameter|localparam|module|endmodule|\.|\)|assert|cover)")
+
+
+def unit_of(path):
+    """Return the unit a file belongs to, or None for shared modules."""
+    name = path.stem
+    for unit in UNITS:
+        if name == f"ptr_{unit}" or name.startswith(f"ptr_{unit}_"):
+            return unit
+    return None
+
+
+def candidates():
+    """Yield (unit, class, file, line) for every mutable line of the units."""
+    for path in sorted((ROOT / "rtl").glob("ptr_*.v")):
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        for text in path.read_text().splitlines():
+            if SKIP.match(text) or not text.strip():
+                continue
+            if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            yield unit, kind, path.relative_to(ROOT).as_posix(), text
+
+
+def shuf(lines, count, seed):
+    """Draw count lines with shuf and a fixed random source."""
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4099).to_bytes(4, "little") * 65536)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(text, seed):
+    """Apply the first applicable operator, rotated by the seed."""
+    order = OPERATORS[seed % len(OPERATORS):] + OPERATORS[: seed % len(OPERATORS)]
+    for name, pattern, replacement in order:
+        if re.search(pattern, text):
+            return name, re.sub(pattern, replacement, text, count=1)
+    return None, text
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates() if (c[2], c[3]) not in taken]
+    encoded = {}
+    for unit, kind, path, text in pool:
+        encoded[f"{path}\x1f{text}"] = (unit, kind, path, text)
+    picked = []
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        keys = [k for k, v in encoded.items() if v[1] == kind]
+        picked += shuf(keys, count, args.seed + len(rows) + (kind == "data"))
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for key in picked:
+        unit, kind, path, text = encoded[key]
+        operator, new = mutate(text, next_id)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": unit,
+                "class": kind,
+                "file": path,
+                "old": text,
+                "new": new,
+                "test": default_test(unit),
+                "in_ci": "no",
+            }
+        )
+        print(f"mutant {next_id}: {unit} {kind} {path} ({operator})")
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def default_test(unit):
+    """Name the test that is expected to catch a fault in this unit."""
+    if unit in ("exp", "ord"):
+        return f"dv/unit/{unit}/test_{unit}.py"
+    return "dv/top/test_top.py::test_smoke"
+
+
+def run(args):
+    rows = [row for row in read_table() if args.all or row["in_ci"] == "yes"]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("mutants: no row enabled")
+        return 0
+    results = {}
+    for row in rows:
+        results[row["id"]] = run_one(row)
+    killed = sum(1 for r in results.values() if r == "killed")
+    survived = [i for i, r in results.items() if r == "survived"]
+    broken = [i for i, r in results.items() if r in ("gone", "no-build")]
+    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not run of {len(rows)}")
+    if survived:
+        print("mutants: survived " + ",".join(survived))
+    if broken:
+        print("mutants: line gone or no build " + ",".join(broken))
+    return 1 if survived or broken else 0
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
+    if not hits:
+        print(f"mutant {row['id']}: line gone from {row['file']}")
+        return "gone"
+    lines[hits[0]] = row["new"] + "\n"
+    target.write_text("".join(lines))
+    env = dict(os.environ, PTR_RTL_DIR=str(work / "rtl"), PTR_BUILD_DIR=str(work / "build"))
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/ptr.f",
+         str(ROOT / "dv" / "macros" / "fakeram7_2048x39.v"), "--top-module", "ptr_top"],
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+    if lint.returncode != 0:
+        print(f"mutant {row['id']}: does not build")
+        return "no-build"
+    print(f"mutant {row['id']}: {row['unit']} {row['file']} running {row['test']}", flush=True)
+    test = subprocess.run(
+        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
+        cwd=ROOT,
+        env=env,
+        capture_output=True,
+        text=True,
+    )
+    verdict = "killed" if test.returncode == 1 else ("survived" if test.returncode == 0 else "no-build")
+    print(f"mutant {row['id']}: {verdict}")
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", type=int, default=20261220)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
+    p_run.add_argument("--ids", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Synthesize ptr_top with the OpenROAD flow and time the netlist at the slow corner
+#
+# Usage: scripts/synth.sh BUILD_DIR [VERILOG_TOP_PARAMS]
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$1
+params=${2:-}
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
+export TMPDIR=/tmp
+mkdir -p "$build"
+cd "$build"
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$(nproc)")
+if [ -n "$params" ]; then
+  flow+=(VERILOG_TOP_PARAMS="$params")
+fi
+
+# Synthesize
+echo "synth: yosys through the flow in $build"
+"${flow[@]}" synth 2>&1 | tee synth.log | grep -E "^(Log|1_)|Error|ERROR" || true
+netlist=results/asap7/ptr/base/1_2_yosys.v
+[ -s "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
+
+# Time data paths at the slow corner
+echo "synth: static timing at the WC corner"
+libs=$("${flow[@]}" CORNER=WC print-LIB_FILES 2>/dev/null | grep '^LIB_FILES:' | sed 's/^LIB_FILES: //')
+LIBS="$libs" NETLIST="$netlist" SDC="$root/syn/constraint.sdc" \
+  sta -no_splash -exit "$root/syn/timing.tcl" >timing.log 2>&1 || { tail -20 timing.log; exit 1; }
+
+python3 "$root/syn/report.py" reports/asap7/ptr/base/synth_stat.txt timing.log
