@@ -1,0 +1,27 @@
+// Checker bind for ptr_chk
+
+`include "ptr_defs.vh"
+
+bind ptr_chk ptr_chk_checker u_ptr_chk_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .slot_valid    (slot_valid),
+    .slot_gen      (slot_gen),
+    .ses_valid     (ses_valid),
+    .lim_valid     (lim_valid),
+    .fmt_valid     (fmt_valid),
+    .op_valid      (op_valid),
+    .op_kind       (op_kind),
+    .commit_valid  (commit_valid),
+    .commit_accept (commit_accept),
+    .out_valid     (out_valid),
+    .out_kind      (out_kind),
+    .out_reason    (out_reason),
+    .host_req_valid(host_req_valid),
+    .host_req_table(host_req_table),
+    .host_rsp_valid(host_rsp_valid),
+    .fault_valid   (fault[`PTR_FAULT_VALID]),
+    .fault_cause   (fault[`PTR_FAULT_CAUSE]),
+    .init_done     (init_done)
+);
