@@ -39,6 +39,7 @@ def run_cocotb(
     seed=1,
     extra_build_args=(),
     plusargs=(),
+    public_all=False,
 ):
     """Build one Verilator model under build/<name> and run a cocotb module on it.
 
@@ -67,6 +68,18 @@ def run_cocotb(
         "-O1",
     ] + list(extra_build_args)
     runner = get_runner("verilator")
+    if not public_all:
+        # Make only the top-level ports public: marking every signal public
+        # multiplies the C++ compile time of the full design. Memories keep
+        # their own public_flat_rw marking for backdoor access.
+        full_command = runner._build_command
+
+        def narrow_command():
+            commands = full_command()
+            commands[0] = [a for a in commands[0] if a != "--public-flat-rw"] + ["--public-depth", "1"]
+            return commands
+
+        runner._build_command = narrow_command
     runner.build(
         sources=[str(s) for s in dict.fromkeys(all_sources)],
         includes=[str(RTL)],
