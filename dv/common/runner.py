@@ -2,6 +2,7 @@
 
 import os
 import re
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -92,6 +93,11 @@ def run_cocotb(
         always=False,
     )
     module_dir = str(Path(test_module).parent) if os.sep in str(test_module) else None
+    # The cocotb runner hands the simulator this process's sys.path as its
+    # PYTHONPATH, so the test's own folders go there.
+    for folder in (str(ROOT), str(DV), module_dir):
+        if folder and folder not in sys.path:
+            sys.path.insert(0, folder)
     results = runner.test(
         test_module=Path(test_module).stem if module_dir else test_module,
         hdl_toplevel=toplevel,
@@ -100,7 +106,6 @@ def run_cocotb(
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT), str(DV), module_dir or ""])},
     )
     text = Path(results).read_text()
     failures = len(re.findall(r"<failure", text)) + len(re.findall(r"<error", text))

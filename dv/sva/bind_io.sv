@@ -1,0 +1,69 @@
+// Checker binds for the order stream ingress and egress
+
+bind ptr_top ptr_axis_checker #(
+    .DATA_WIDTH(64)
+) u_s_ord_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(s_ord_tvalid),
+    .tready(s_ord_tready),
+    .tdata (s_ord_tdata),
+    .tkeep (s_ord_tkeep),
+    .tlast (s_ord_tlast)
+);
+
+bind ptr_top ptr_axis_checker #(
+    .DATA_WIDTH(64)
+) u_m_exch_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_exch_tvalid),
+    .tready(m_exch_tready),
+    .tdata (m_exch_tdata),
+    .tkeep (m_exch_tkeep),
+    .tlast (m_exch_tlast)
+);
+
+bind ptr_top ptr_axis_checker #(
+    .DATA_WIDTH(64)
+) u_m_client_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_client_tvalid),
+    .tready(m_client_tready),
+    .tdata (m_client_tdata),
+    .tkeep (m_client_tkeep),
+    .tlast (m_client_tlast)
+);
+
+bind ptr_top ptr_io_checker u_io_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gate_ready(gate_ready),
+    .s_ord_tready(s_ord_tready),
+    .m_exch_tvalid(m_exch_tvalid),
+    .m_client_tvalid(m_client_tvalid),
+    .slot_valid(slot_valid),
+    .slot_gen(slot_gen),
+    .out_valid(out_valid),
+    .out_kind(out_kind),
+    .buf_alloc(buf_alloc),
+    .buf_free(buf_free),
+    .buf_free_slot(buf_free_slot),
+    .buf_busy(u_egress.busy_reg),
+    .pay_valid(pay_valid),
+    .pay_buf(pay_buf),
+    .exch_backlog(exch_backlog),
+    .client_backlog(client_backlog),
+    .gc_push_valid(gc_push_valid),
+    .gc_room(gc_room),
+    .gc_claim(gc_claim),
+    .gc_pending(gc_pending),
+    .gc_queue_valid(u_egress.gc_valid),
+    .exch_queue_push(u_egress.u_exch.push_valid),
+    .exch_queue_ready(u_egress.u_exch.queue_ready),
+    .client_queue_push(u_egress.u_client.push_valid),
+    .client_queue_ready(u_egress.u_client.queue_ready),
+    .event_push({u_egress.u_seq.g_table[1].event_push, u_egress.u_seq.g_table[0].event_push}),
+    .event_ready(u_egress.u_seq.event_ready)
+);
