@@ -98,11 +98,12 @@ Order timeline
    * - c1
      - ``slot_valid``, ``slot_gen``, ``slot_buf``, ``fld_session``,
        ``fld_type``
-     - ``ptr_ref`` reads the session entry, latches the bank;
-       ``ptr_ingress`` reads the inbound sequence entry
+     - ``ptr_ref`` reads the session entry, latches the bank
    * - c2
      - ``fld_seq``, ``fld_clord``
-     - ``ptr_ord`` starts its key lookup
+     - ``ptr_ord`` starts its key lookup; ``ptr_ingress`` reads the
+       inbound sequence entry (a read at ``c1`` would meet the previous
+       slot's write at its ``c9``)
    * - c3
      - ``fld_instrument``, ``fld_side``
      - ``ptr_ref`` reads the instrument entry
