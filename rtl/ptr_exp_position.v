@@ -1,0 +1,813 @@
+// Position table pipeline
+
+`include "ptr_defs.vh"
+
+module ptr_exp_position #(
+    parameter NUM_SESSIONS = 1024,
+    parameter NUM_INSTRUMENTS = 16384,
+    parameter SESSION_W = $clog2(NUM_SESSIONS),
+    parameter INSTR_W = $clog2(NUM_INSTRUMENTS)
+) (
+    input wire clk,
+    input wire rst_n,
+    // Op issue, read cycles only
+    input wire issue_valid,
+    input wire issue_order,
+    input wire [`PTR_OPK_W-1:0] issue_order_kind,
+    input wire issue_increase,
+    input wire issue_release,
+    input wire issue_host,
+    input wire [`PTR_HOP_W-1:0] issue_host_op,
+    input wire issue_scrub,
+    input wire [SESSION_W-1:0] issue_account,
+    input wire [INSTR_W-1:0] issue_instrument,
+    input wire issue_side,
+    input wire [`PTR_BIG_W-1:0] issue_amount,
+    input wire [`PTR_BIG_W-1:0] issue_position_thr,
+    input wire [3*`PTR_BIG_W-1:0] issue_host_data,
+    // Order commit at X2
+    input wire commit_valid,
+    input wire commit_accept,
+    // Checks at X1
+    output wire check_position_ok,
+    output wire check_full,
+    output wire check_error,
+    // Host response
+    output wire host_rsp_valid,
+    output wire [`PTR_HST_W-1:0] host_rsp_status,
+    output wire [`PTR_HOST_DATA_W-1:0] host_rsp_data,
+    // Snapshot tracker
+    input wire tracker_cancel,
+    output wire snapshot_start,
+    // Fault events
+    output wire [`PTR_FAULT_W-1:0] fault_ecc,
+    output wire [`PTR_FAULT_W-1:0] fault_full,
+    output wire init_done
+);
+
+  // Table shape
+  localparam SET_W = INSTR_W - 3;
+  localparam SETS = NUM_INSTRUMENTS / 8;
+  localparam BANKS = 2;
+  localparam WAYS = 4;
+  localparam ALL_WAYS = BANKS * WAYS;
+  localparam WAY_WORDS = 7;
+  localparam RAM_W = WAYS * WAY_WORDS * `PTR_CODE_W;
+  localparam CHECK_W = `PTR_CODE_W - `PTR_WORD_W;
+  localparam [31:0] LAST_SET_VALUE = SETS - 1;
+  localparam [SET_W-1:0] LAST_SET = LAST_SET_VALUE[SET_W-1:0];
+
+  // Way layout in the pipeline: key word, net, open buy, open sell, poison
+  localparam KEY_W = `PTR_WORD_W;
+  localparam FIELD_W = 64;
+  localparam FIELDS = 3;
+  localparam FIELDS_W = FIELDS * FIELD_W;
+  localparam WAY_W = KEY_W + FIELDS_W + 1;
+  localparam BANK_W = WAYS * WAY_W;
+  localparam POISON_BIT = WAY_W - 1;
+
+  // Key word: account in 15:0, instrument in 29:16, valid in 31
+  localparam KEY_INSTR_W = 14;
+  localparam KEY_MATCH_W = `PTR_ACCOUNT_W + KEY_INSTR_W;
+  localparam KEY_VALID_BIT = 31;
+
+  // Field selects: net, open buy, open sell
+  localparam FIELD_SEL_W = 2;
+  localparam [FIELD_SEL_W-1:0] FIELD_NET = 2'd0;
+  localparam [FIELD_SEL_W-1:0] FIELD_OPEN_BUY = 2'd1;
+  localparam [FIELD_SEL_W-1:0] FIELD_OPEN_SELL = 2'd2;
+
+  localparam ACC_W = 67;
+  localparam SUM_W = 68;
+  localparam CHECK_SUM_W = 67;
+
+  // Set hash inputs: instrument bits above the set index, then account
+  localparam MIX_W = (INSTR_W - SET_W) + SESSION_W;
+  localparam [63:0] HASH_MULTIPLIER = 64'h9E37_79B9_7F4A_7C15;
+
+  // Stored poison: the key word of the way is written with every check bit
+  // inverted. No one- or two-bit error gives that weight-seven syndrome, and
+  // the key data stays readable.
+  localparam [CHECK_W-1:0] POISON_SYNDROME = {CHECK_W{1'b1}};
+
+  // Pick the hash mask of one input bit
+  // The mask is the top SET_W bits of (64 * bank + bit + 1) times the 64-bit
+  // golden-ratio constant. Bank 0 XORs the masks onto the low instrument
+  // bits and bank 1 onto the same bits reversed, so each hash spreads the
+  // instruments of one account evenly over the sets.
+  function [SET_W-1:0] hash_mask;
+    input integer bank_index;
+    input integer bit_index;
+    reg [31:0] seed;
+    // Only the top SET_W bits of the product are kept.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [63:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      seed = bank_index * 64 + bit_index + 1;
+      product = {32'd0, seed} * HASH_MULTIPLIER;
+      hash_mask = product[63:64-SET_W];
+    end
+  endfunction
+
+  // Saturate a signed sum to an unsigned 64-bit field
+  function [FIELD_W-1:0] clamp_unsigned;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1]) begin
+        clamp_unsigned = {FIELD_W{1'b0}};
+      end else if (|value[SUM_W-2:FIELD_W]) begin
+        clamp_unsigned = {FIELD_W{1'b1}};
+      end else begin
+        clamp_unsigned = value[FIELD_W-1:0];
+      end
+    end
+  endfunction
+
+  // Saturate a signed sum to a signed 64-bit field
+  function [FIELD_W-1:0] clamp_signed;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1] && !(&value[SUM_W-2:FIELD_W-1])) begin
+        clamp_signed = {1'b1, {(FIELD_W - 1) {1'b0}}};
+      end else if (!value[SUM_W-1] && (|value[SUM_W-2:FIELD_W-1])) begin
+        clamp_signed = {1'b0, {(FIELD_W - 1) {1'b1}}};
+      end else begin
+        clamp_signed = value[FIELD_W-1:0];
+      end
+    end
+  endfunction
+
+  // Saturate a signed sum to the tracker width
+  function [ACC_W-1:0] clamp_tracker;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1] != value[ACC_W-1]) begin
+        clamp_tracker = {value[SUM_W-1], {(ACC_W - 1) {!value[SUM_W-1]}}};
+      end else begin
+        clamp_tracker = value[ACC_W-1:0];
+      end
+    end
+  endfunction
+
+  // Build the key word of a way
+  function [KEY_W-1:0] key_word;
+    input valid;
+    input [SESSION_W-1:0] account;
+    input [INSTR_W-1:0] instrument;
+    begin
+      key_word = {KEY_W{1'b0}};
+      key_word[KEY_VALID_BIT] = valid;
+      key_word[SESSION_W-1:0] = account;
+      key_word[`PTR_ACCOUNT_W+:INSTR_W] = instrument;
+    end
+  endfunction
+
+  // Pipeline stage valids, one per cycle after issue
+  reg s1_valid_reg;
+  reg s2_valid_reg;
+  reg s3_valid_reg;
+  reg s4_valid_reg;
+  reg s5_valid_reg;
+
+  // Op fields from issue to merge
+  reg re_keyed_reg;
+  reg re_order_reg;
+  reg [`PTR_OPK_W-1:0] re_kind_reg;
+  reg re_increase_reg;
+  reg re_release_reg;
+  reg re_host_reg;
+  reg [`PTR_HOP_W-1:0] re_host_op_reg;
+  reg [SESSION_W-1:0] re_account_reg;
+  reg [INSTR_W-1:0] re_instrument_reg;
+  reg re_side_reg;
+  reg [FIELD_W-1:0] re_amount_reg;
+  reg [FIELD_W-1:0] re_thr_reg;
+  reg [FIELDS_W-1:0] re_host_data_reg;
+  reg [BANKS*SET_W-1:0] re_set_reg;
+
+  // Decoded SRAM sets of both banks
+  reg [BANKS*BANK_W-1:0] d_ways_reg;
+  reg [ALL_WAYS-1:0] d_single_reg;
+  reg [ALL_WAYS-1:0] d_double_reg;
+  reg [ALL_WAYS-1:0] d_unowned_reg;
+  reg [BANKS-1:0] forward_x2_reg;
+  reg [BANKS-1:0] forward_write_reg;
+
+  // Merged sets, lookup result and op fields at X1 and X2
+  reg x_reserve_reg;
+  reg x_increase_reg;
+  reg x_release_reg;
+  reg x_host_reg;
+  reg [`PTR_HOP_W-1:0] x_host_op_reg;
+  reg [SESSION_W-1:0] x_account_reg;
+  reg [INSTR_W-1:0] x_instrument_reg;
+  reg x_side_reg;
+  reg [ACC_W-1:0] x_delta_reg;
+  reg [FIELD_W-1:0] x_thr_reg;
+  reg [FIELDS_W-1:0] x_host_data_reg;
+  reg [BANKS*SET_W-1:0] x_set_reg;
+  reg [BANKS*BANK_W-1:0] x_ways_reg;
+  reg [ALL_WAYS-1:0] x_target_way_reg;
+  reg x_found_reg;
+  reg x_full_reg;
+  reg [FIELDS_W-1:0] x_target_reg;
+  reg x_target_poison_reg;
+
+  // Speculative results from X1
+  reg [FIELDS_W-1:0] n_fields_reg;
+  reg [ACC_W-1:0] n_tracker_sum_reg;
+  reg n_restore_ok_reg;
+  reg n_tracked_reg;
+
+  // Write-back sets
+  reg [BANKS*BANK_W-1:0] w_ways_reg;
+  reg [BANKS*SET_W-1:0] w_set_reg;
+
+  // Snapshot tracker
+  reg tracker_active_reg;
+  reg [SESSION_W-1:0] tracker_account_reg;
+  reg [INSTR_W-1:0] tracker_instrument_reg;
+  reg [FIELDS*ACC_W-1:0] tracker_acc_reg;
+
+  // Init sweep, scrub walk, host response and faults
+  reg init_done_reg;
+  reg [SET_W-1:0] init_index_reg;
+  reg [SET_W-1:0] scrub_index_reg;
+  reg host_rsp_valid_reg;
+  reg [`PTR_HST_W-1:0] host_rsp_status_reg;
+  reg [FIELDS_W-1:0] host_rsp_data_reg;
+  reg [`PTR_FAULT_W-1:0] fault_ecc_reg;
+  reg [`PTR_FAULT_W-1:0] fault_full_reg;
+
+  wire [MIX_W-1:0] mix_input;
+  wire [BANKS*SET_W-1:0] issue_set;
+  wire ram_en;
+  wire ram_we;
+  wire [BANKS*RAM_W-1:0] ram_rdata;
+  wire [BANKS*RAM_W-1:0] ram_wdata;
+
+  wire [BANKS*BANK_W-1:0] read_ways;
+  wire [ALL_WAYS-1:0] read_single;
+  wire [ALL_WAYS-1:0] read_double;
+  wire [ALL_WAYS-1:0] read_key_bad;
+  wire [ALL_WAYS-1:0] read_unowned;
+
+  wire [BANKS*BANK_W-1:0] merged_ways;
+  wire [BANKS-1:0] merged_from_sram;
+  wire [KEY_MATCH_W-1:0] lookup_key;
+  wire [ALL_WAYS-1:0] way_hit;
+  wire [ALL_WAYS-1:0] way_occupied;
+  wire [ALL_WAYS-1:0] hit_first;
+  wire [2:0] load_low;
+  wire [2:0] load_high;
+  wire [WAYS-1:0] free_low;
+  wire [WAYS-1:0] free_high;
+  wire [ALL_WAYS-1:0] alloc_way;
+  wire lookup_found;
+  wire lookup_full;
+  wire [FIELDS_W-1:0] lookup_target;
+  wire lookup_target_poison;
+  wire merged_reserve;
+  wire merged_negative;
+  wire [ACC_W-1:0] merged_delta;
+  wire [ALL_WAYS-1:0] report_double;
+  wire [ALL_WAYS-1:0] report_single;
+  wire [ALL_WAYS-1:0] report_way;
+
+  wire x_host_write;
+  wire x_host_restore;
+  wire x_host_read;
+  wire x_host_snapshot;
+  wire x_replace;
+  wire x_changes;
+  wire [FIELD_SEL_W-1:0] x_field;
+  wire position_ok;
+  wire [FIELDS_W-1:0] new_fields;
+  wire [ACC_W-1:0] tracker_field;
+  wire [ACC_W-1:0] tracker_sum;
+  wire restore_ok;
+  wire tracked;
+
+  wire slot_ok;
+  wire apply;
+  wire new_poison;
+  wire new_keep;
+  wire [WAY_W-1:0] new_way;
+  wire [BANKS*BANK_W-1:0] result_ways;
+
+  genvar bank;
+  genvar way;
+  genvar word;
+  genvar hash_bit;
+
+  // Hash the key into one set per bank
+  assign mix_input = {issue_account, issue_instrument[INSTR_W-1:SET_W]};
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hash
+      wire [SET_W-1:0] low;
+      wire [(MIX_W+1)*SET_W-1:0] chain;
+
+      for (hash_bit = 0; hash_bit < SET_W; hash_bit = hash_bit + 1) begin : g_low
+        if (bank == 0) begin : g_straight
+          assign low[hash_bit] = issue_instrument[hash_bit];
+        end else begin : g_reversed
+          assign low[hash_bit] = issue_instrument[SET_W-1-hash_bit];
+        end
+      end
+
+      assign chain[SET_W-1:0] = low;
+
+      for (hash_bit = 0; hash_bit < MIX_W; hash_bit = hash_bit + 1) begin : g_mix
+        localparam [SET_W-1:0] MASK = hash_mask(bank, hash_bit);
+
+        assign chain[(hash_bit+1)*SET_W+:SET_W] =
+            chain[hash_bit*SET_W+:SET_W] ^ (mix_input[hash_bit] ? MASK : {SET_W{1'b0}});
+      end
+
+      assign issue_set[bank*SET_W+:SET_W] = issue_scrub ? scrub_index_reg : chain[MIX_W*SET_W+:SET_W];
+    end
+  endgenerate
+
+  // Read in issue cycles, write back in write cycles
+  assign ram_en = !init_done_reg || issue_valid || s5_valid_reg;
+  assign ram_we = !init_done_reg || s5_valid_reg;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [SET_W-1:0] ram_addr;
+
+      assign ram_addr = !init_done_reg ? init_index_reg :
+          (s5_valid_reg ? w_set_reg[bank*SET_W+:SET_W] : issue_set[bank*SET_W+:SET_W]);
+
+      ptr_ram #(
+          .DEPTH(SETS),
+          .WIDTH(RAM_W)
+      ) u_ram (
+          .clk(clk),
+          .en(ram_en),
+          .we(ram_we),
+          .addr(ram_addr),
+          .wdata(ram_wdata[bank*RAM_W+:RAM_W]),
+          .rdata(ram_rdata[bank*RAM_W+:RAM_W])
+      );
+    end
+  endgenerate
+
+  // Encode and decode every way
+  generate
+    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_way
+      localparam RAM_BASE = way * WAY_WORDS * `PTR_CODE_W;
+      localparam WAY_BASE = way * WAY_W;
+
+      wire [WAY_WORDS-1:0] single_error;
+      wire [WAY_WORDS-1:0] double_error;
+      wire key_marked;
+
+      // Only the check bits of the recoded key word are used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`PTR_CODE_W-1:0] key_recode;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (word = 0; word < WAY_WORDS; word = word + 1) begin : g_word
+        wire [`PTR_CODE_W-1:0] code;
+        wire [CHECK_W-1:0] mark;
+
+        ptr_secded_enc u_enc (
+            .data(w_ways_reg[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
+            .code(code)
+        );
+
+        if (word == 0) begin : g_mark
+          assign mark = w_ways_reg[WAY_BASE+POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
+        end else begin : g_plain
+          assign mark = {CHECK_W{1'b0}};
+        end
+
+        // The sweep writes all-zero words, which are valid zero code words.
+        assign ram_wdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W] =
+            init_done_reg ? {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]} :
+                            {`PTR_CODE_W{1'b0}};
+
+        ptr_secded_dec u_dec (
+            .code(ram_rdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W]),
+            .data(read_ways[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
+            .single_error(single_error[word]),
+            .double_error(double_error[word])
+        );
+      end
+
+      ptr_secded_enc u_key_recode (
+          .data(ram_rdata[RAM_BASE+:`PTR_WORD_W]),
+          .code(key_recode)
+      );
+
+      assign key_marked = (key_recode[`PTR_CODE_W-1:`PTR_WORD_W] ^
+                           ram_rdata[RAM_BASE+`PTR_WORD_W+:CHECK_W]) == POISON_SYNDROME;
+      assign read_key_bad[way] = double_error[0] && !key_marked;
+      assign read_double[way] = read_key_bad[way] || (|double_error[WAY_WORDS-1:1]);
+      assign read_single[way] = |single_error;
+      assign read_unowned[way] = read_key_bad[way] || !read_ways[WAY_BASE+KEY_VALID_BIT];
+
+      // A free way with a clean key word is written back clean, so an error
+      // in its data words never takes a way out of use.
+      assign read_ways[WAY_BASE+POISON_BIT] = key_marked || read_key_bad[way] ||
+          ((|double_error[WAY_WORDS-1:1]) && read_ways[WAY_BASE+KEY_VALID_BIT]);
+    end
+  endgenerate
+
+  // Advance stage valids
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue_valid;
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+      s5_valid_reg <= s4_valid_reg;
+    end
+  end
+
+  // Capture the issued op
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      re_keyed_reg <= !issue_scrub;
+      re_order_reg <= issue_order;
+      re_kind_reg <= issue_order_kind;
+      re_increase_reg <= issue_increase;
+      re_release_reg <= issue_release;
+      re_host_reg <= issue_host;
+      re_host_op_reg <= issue_host_op;
+      re_account_reg <= issue_account;
+      re_instrument_reg <= issue_instrument;
+      re_side_reg <= issue_side;
+      re_amount_reg <= issue_amount;
+      re_thr_reg <= issue_position_thr;
+      re_host_data_reg <= issue_host_data;
+      re_set_reg <= issue_set;
+    end
+  end
+
+  // Register the decoded sets and the forwarding matches
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_forward
+      always @(posedge clk) begin
+        if (s1_valid_reg) begin
+          forward_x2_reg[bank] <= s3_valid_reg &&
+              (x_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
+          forward_write_reg[bank] <= s5_valid_reg &&
+              (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
+        end
+      end
+
+      // Merge the youngest older result over the SRAM set
+      assign merged_ways[bank*BANK_W+:BANK_W] = forward_x2_reg[bank] ? result_ways[bank*BANK_W+:BANK_W] :
+          (forward_write_reg[bank] ? w_ways_reg[bank*BANK_W+:BANK_W] : d_ways_reg[bank*BANK_W+:BANK_W]);
+      assign merged_from_sram[bank] = !forward_x2_reg[bank] && !forward_write_reg[bank];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      d_ways_reg <= read_ways;
+      d_single_reg <= read_single;
+      d_double_reg <= read_double;
+      d_unowned_reg <= read_unowned;
+    end
+  end
+
+  // Look the key up in the merged sets
+  assign lookup_key = {
+    {(KEY_INSTR_W - INSTR_W) {1'b0}},
+    re_instrument_reg,
+    {(`PTR_ACCOUNT_W - SESSION_W) {1'b0}},
+    re_account_reg
+  };
+
+  generate
+    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_lookup
+      localparam WAY_BASE = way * WAY_W;
+
+      assign way_hit[way] = re_keyed_reg && merged_ways[WAY_BASE+KEY_VALID_BIT] &&
+          (merged_ways[WAY_BASE+:KEY_MATCH_W] == lookup_key);
+      assign way_occupied[way] = merged_ways[WAY_BASE+KEY_VALID_BIT] || merged_ways[WAY_BASE+POISON_BIT];
+    end
+  endgenerate
+
+  // Choose the less loaded set for a new key, bank 0 on a tie
+  assign hit_first = way_hit & (~way_hit + 1'b1);
+  assign load_low = {2'b00, way_occupied[0]} + {2'b00, way_occupied[1]} + {2'b00, way_occupied[2]} +
+      {2'b00, way_occupied[3]};
+  assign load_high = {2'b00, way_occupied[4]} + {2'b00, way_occupied[5]} + {2'b00, way_occupied[6]} +
+      {2'b00, way_occupied[7]};
+  assign free_low = ~way_occupied[WAYS-1:0] & (way_occupied[WAYS-1:0] + 1'b1);
+  assign free_high = ~way_occupied[ALL_WAYS-1:WAYS] & (way_occupied[ALL_WAYS-1:WAYS] + 1'b1);
+  assign lookup_full = &way_occupied;
+  assign alloc_way = (load_high < load_low) ? {free_high, {WAYS{1'b0}}} : {{WAYS{1'b0}}, free_low};
+  assign lookup_found = |way_hit;
+
+  // Select the fields of the hit way, zero for a new key
+  reg [FIELDS_W-1:0] target_fields;
+  reg target_poison;
+  integer select_index;
+
+  always @(*) begin
+    target_fields = {FIELDS_W{1'b0}};
+    target_poison = 1'b0;
+    for (select_index = 0; select_index < ALL_WAYS; select_index = select_index + 1) begin
+      if (hit_first[select_index]) begin
+        target_fields = target_fields | merged_ways[select_index*WAY_W+KEY_W+:FIELDS_W];
+        target_poison = target_poison | merged_ways[select_index*WAY_W+POISON_BIT];
+      end
+    end
+  end
+
+  assign lookup_target = target_fields;
+  assign lookup_target_poison = target_poison;
+
+  // Form the signed delta of the op
+  assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
+  assign merged_negative = re_release_reg || (re_increase_reg && re_side_reg);
+  assign merged_delta = merged_negative ? -{3'b000, re_amount_reg} : {3'b000, re_amount_reg};
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      x_reserve_reg <= merged_reserve;
+      x_increase_reg <= re_increase_reg;
+      x_release_reg <= re_release_reg;
+      x_host_reg <= re_host_reg;
+      x_host_op_reg <= re_host_op_reg;
+      x_account_reg <= re_account_reg;
+      x_instrument_reg <= re_instrument_reg;
+      x_side_reg <= re_side_reg;
+      x_delta_reg <= merged_delta;
+      x_thr_reg <= re_thr_reg;
+      x_host_data_reg <= re_host_data_reg;
+      x_set_reg <= re_set_reg;
+      x_ways_reg <= merged_ways;
+      x_target_way_reg <= lookup_found ? hit_first : alloc_way;
+      x_found_reg <= lookup_found;
+      x_full_reg <= lookup_full;
+      x_target_reg <= lookup_target;
+      x_target_poison_reg <= lookup_target_poison;
+    end
+  end
+
+  // Report one ECC error per op, uncorrectable first
+  // Only ways of a set that came from SRAM count, so an error is not
+  // reported again by ops that take the set by forwarding.
+  assign report_double = d_double_reg & {{WAYS{merged_from_sram[1]}}, {WAYS{merged_from_sram[0]}}};
+  assign report_single = d_single_reg & {{WAYS{merged_from_sram[1]}}, {WAYS{merged_from_sram[0]}}};
+  assign report_way = (|report_double) ? (report_double & (~report_double + 1'b1)) :
+      (report_single & (~report_single + 1'b1));
+
+  reg [`PTR_ACCOUNT_W-1:0] report_owner;
+  reg report_global;
+  integer report_index;
+  reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
+
+  always @(*) begin
+    report_owner  = {`PTR_ACCOUNT_W{1'b0}};
+    report_global = 1'b0;
+    report_entry  = {`PTR_FAULT_ENTRY_W{1'b0}};
+    for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
+      if (report_way[report_index]) begin
+        report_owner = d_ways_reg[report_index*WAY_W+:`PTR_ACCOUNT_W];
+        report_global = d_unowned_reg[report_index] && (|report_double);
+        report_entry = {
+          {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
+          report_index[2],
+          re_set_reg[report_index[2]*SET_W+:SET_W],
+          report_index[1:0]
+        };
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
+    end else begin
+      fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
+      if (s2_valid_reg && (|report_way)) begin
+        fault_ecc_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_ecc_reg[`PTR_FAULT_GLOBAL] <= report_global;
+        fault_ecc_reg[`PTR_FAULT_CAUSE] <= (|report_double) ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+        fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
+        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_global ? {`PTR_ACCOUNT_W{1'b0}} : report_owner;
+        fault_ecc_reg[`PTR_FAULT_ENTRY] <= report_entry;
+      end
+    end
+  end
+
+  // Classify the op at X1
+  assign x_host_write = x_host_reg && (x_host_op_reg == `PTR_HOP_WRITE);
+  assign x_host_restore = x_host_reg && (x_host_op_reg == `PTR_HOP_RESTORE);
+  assign x_host_read = x_host_reg && (x_host_op_reg == `PTR_HOP_READ);
+  assign x_host_snapshot = x_host_reg && (x_host_op_reg == `PTR_HOP_SNAPSHOT);
+  assign x_replace = x_host_write || x_host_restore;
+  assign x_changes = x_reserve_reg || x_increase_reg || x_release_reg;
+  assign x_field = x_increase_reg ? FIELD_NET : (x_side_reg ? FIELD_OPEN_SELL : FIELD_OPEN_BUY);
+
+  // Check the position with a signed carry-save compare
+  // Buy: thr - net - open buy >= 0, as thr + ~net + ~open + 2.
+  // Sell: thr + net - open sell >= 0, as thr + net + ~open + 1.
+  wire [FIELD_W-1:0] target_net;
+  wire [FIELD_W-1:0] target_open;
+  wire [CHECK_SUM_W-1:0] position_a;
+  wire [CHECK_SUM_W-1:0] position_b;
+  wire [CHECK_SUM_W-1:0] position_c;
+  wire [CHECK_SUM_W-1:0] position_sum;
+  wire [CHECK_SUM_W-1:0] position_carry;
+  wire [CHECK_SUM_W-1:0] position_total;
+  wire [CHECK_SUM_W-1:0] net_extended;
+
+  assign target_net = x_target_reg[0+:FIELD_W];
+  assign target_open = x_side_reg ? x_target_reg[2*FIELD_W+:FIELD_W] : x_target_reg[FIELD_W+:FIELD_W];
+  assign net_extended = {{(CHECK_SUM_W - FIELD_W) {target_net[FIELD_W-1]}}, target_net};
+  assign position_a = {{(CHECK_SUM_W - FIELD_W) {x_thr_reg[FIELD_W-1]}}, x_thr_reg};
+  assign position_b = x_side_reg ? net_extended : ~net_extended;
+  assign position_c = ~{{(CHECK_SUM_W - FIELD_W) {1'b0}}, target_open};
+  assign position_sum = position_a ^ position_b ^ position_c;
+  assign position_carry = {
+    (position_a[CHECK_SUM_W-2:0] & position_b[CHECK_SUM_W-2:0]) |
+                           (position_a[CHECK_SUM_W-2:0] & position_c[CHECK_SUM_W-2:0]) |
+                           (position_b[CHECK_SUM_W-2:0] & position_c[CHECK_SUM_W-2:0]),
+    1'b1
+  };
+  assign position_total = position_sum + position_carry + {{(CHECK_SUM_W - 1) {1'b0}}, !x_side_reg};
+  assign position_ok = !position_total[CHECK_SUM_W-1];
+
+  assign check_position_ok = !x_reserve_reg || position_ok;
+  assign check_full = x_reserve_reg && !x_found_reg && x_full_reg;
+  assign check_error = x_reserve_reg && x_found_reg && x_target_poison_reg;
+
+  // Add the delta to every field
+  genvar field;
+  generate
+    for (field = 0; field < FIELDS; field = field + 1) begin : g_field
+      localparam [FIELD_SEL_W-1:0] FIELD_INDEX = field;
+
+      wire [FIELD_W-1:0] base;
+      wire [  ACC_W-1:0] addend;
+      wire [  SUM_W-1:0] base_extended;
+      wire [  SUM_W-1:0] sum;
+
+      assign base = x_replace ? x_host_data_reg[field*FIELD_W+:FIELD_W] : x_target_reg[field*FIELD_W+:FIELD_W];
+      assign addend = x_host_restore ? tracker_acc_reg[field*ACC_W+:ACC_W] :
+          ((x_changes && (x_field == FIELD_INDEX)) ? x_delta_reg : {ACC_W{1'b0}});
+
+      if (field == 0) begin : g_signed
+        assign base_extended = {{(SUM_W - FIELD_W) {base[FIELD_W-1]}}, base};
+        assign sum = base_extended + {addend[ACC_W-1], addend};
+        assign new_fields[field*FIELD_W+:FIELD_W] = clamp_signed(sum);
+      end else begin : g_unsigned
+        assign base_extended = {{(SUM_W - FIELD_W) {1'b0}}, base};
+        assign sum = base_extended + {addend[ACC_W-1], addend};
+        assign new_fields[field*FIELD_W+:FIELD_W] = clamp_unsigned(sum);
+      end
+    end
+  endgenerate
+
+  // Add the delta to the tracked field
+  assign tracker_field = tracker_acc_reg[x_field*ACC_W+:ACC_W];
+  assign tracker_sum = clamp_tracker(
+      {tracker_field[ACC_W-1], tracker_field} + {x_delta_reg[ACC_W-1], x_delta_reg}
+  );
+  assign tracked = tracker_active_reg && (tracker_account_reg == x_account_reg) &&
+      (tracker_instrument_reg == x_instrument_reg);
+  assign restore_ok = tracked;
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      n_fields_reg <= new_fields;
+      n_tracker_sum_reg <= tracker_sum;
+      n_restore_ok_reg <= restore_ok;
+      n_tracked_reg <= tracked;
+    end
+  end
+
+  // Commit at X2
+  // A way is kept while it holds a quantity, is poisoned or is tracked.
+  assign slot_ok = x_found_reg || !x_full_reg;
+  assign apply = (slot_ok && ((x_reserve_reg && commit_valid && commit_accept) || x_increase_reg || x_host_write)) ||
+      (x_found_reg && (x_release_reg || (x_host_restore && n_restore_ok_reg)));
+  assign new_poison = x_target_poison_reg && !x_replace;
+  assign new_keep = (|n_fields_reg) || new_poison || (n_tracked_reg && !x_host_restore);
+  assign new_way = {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)};
+
+  generate
+    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_result
+      assign result_ways[way*WAY_W+:WAY_W] = (apply && x_target_way_reg[way]) ? new_way : x_ways_reg[way*WAY_W+:WAY_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s4_valid_reg) begin
+      w_ways_reg <= result_ways;
+      w_set_reg  <= x_set_reg;
+    end
+  end
+
+  // Start, update and stop the tracker
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracker_active_reg <= 1'b0;
+    end else if (s4_valid_reg && x_host_snapshot && x_found_reg) begin
+      tracker_active_reg <= 1'b1;
+    end else if (tracker_cancel || (s4_valid_reg && x_host_restore && apply)) begin
+      tracker_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid_reg && x_host_snapshot && x_found_reg) begin
+      tracker_account_reg <= x_account_reg;
+      tracker_instrument_reg <= x_instrument_reg;
+      tracker_acc_reg <= {(FIELDS * ACC_W) {1'b0}};
+    end else if (s4_valid_reg && apply && x_changes && n_tracked_reg) begin
+      tracker_acc_reg[x_field*ACC_W+:ACC_W] <= n_tracker_sum_reg;
+    end
+  end
+
+  assign snapshot_start = s4_valid_reg && x_host_snapshot && x_found_reg;
+
+  // Answer host ops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_rsp_valid_reg <= 1'b0;
+    end else begin
+      host_rsp_valid_reg <= s4_valid_reg && x_host_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid_reg && x_host_reg) begin
+      host_rsp_data_reg <= (x_replace && apply) ? n_fields_reg : x_target_reg;
+      if (x_host_restore && !n_restore_ok_reg) begin
+        host_rsp_status_reg <= `PTR_HST_REFUSED;
+      end else if (x_host_write && !slot_ok) begin
+        host_rsp_status_reg <= `PTR_HST_REFUSED;
+      end else if (!x_host_write && !x_found_reg) begin
+        host_rsp_status_reg <= `PTR_HST_NOT_FOUND;
+      end else if ((x_host_read || x_host_snapshot) && x_target_poison_reg) begin
+        host_rsp_status_reg <= `PTR_HST_ECC;
+      end else begin
+        host_rsp_status_reg <= `PTR_HST_OK;
+      end
+    end
+  end
+
+  assign host_rsp_valid = host_rsp_valid_reg;
+  assign host_rsp_status = host_rsp_valid_reg ? host_rsp_status_reg : {`PTR_HST_W{1'b0}};
+  assign host_rsp_data = host_rsp_valid_reg ? {{(`PTR_HOST_DATA_W - FIELDS_W) {1'b0}}, host_rsp_data_reg} :
+      {`PTR_HOST_DATA_W{1'b0}};
+
+  // Report an increase that found no room
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_full_reg <= {`PTR_FAULT_W{1'b0}};
+    end else begin
+      fault_full_reg <= {`PTR_FAULT_W{1'b0}};
+      if (s4_valid_reg && x_increase_reg && !slot_ok) begin
+        fault_full_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_full_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_POSITION_FULL;
+        fault_full_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
+        fault_full_reg[`PTR_FAULT_ACCOUNT] <= {
+          {(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, x_account_reg
+        };
+        fault_full_reg[`PTR_FAULT_ENTRY] <= {
+          {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, x_instrument_reg
+        };
+      end
+    end
+  end
+
+  // Sweep every set after reset, then walk them for scrub
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg   <= 1'b0;
+      init_index_reg  <= {SET_W{1'b0}};
+      scrub_index_reg <= {SET_W{1'b0}};
+    end else begin
+      if (!init_done_reg) begin
+        init_index_reg <= init_index_reg + 1'b1;
+        init_done_reg  <= (init_index_reg == LAST_SET);
+      end
+      if (issue_valid && issue_scrub) begin
+        scrub_index_reg <= (scrub_index_reg == LAST_SET) ? {SET_W{1'b0}} : scrub_index_reg + 1'b1;
+      end
+    end
+  end
+
+  assign fault_ecc  = fault_ecc_reg;
+  assign fault_full = fault_full_reg;
+  assign init_done  = init_done_reg;
+
+endmodule
