@@ -1,0 +1,57 @@
+// Checker binds for ptr_ord
+
+bind ptr_ord ptr_ord_checker #(
+    .NUM_ORDERS(NUM_ORDERS),
+    .SLOT_W(SLOT_W),
+    .RECORDS(RECORDS),
+    .FAULT_SOURCES(FAULT_SOURCES)
+) u_ptr_ord_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase(phase),
+    .init_done(init_done),
+    .op_valid(op_valid),
+    .match_issue(match_issue),
+    .host_issue(host_issue),
+    .walk_issue(walk_issue),
+    .issue_valid(issue_valid),
+    .issue_op(issue_op),
+    .track_issue_cycle(track_issue_cycle),
+    .rec_alloc(rec_alloc),
+    .rec_busy(rec_busy),
+    .key_write_en(key_write_en_reg),
+    .match_valid(match_valid),
+    .match_ready(match_ready),
+    .mres_valid(mres_valid),
+    .alloc(alloc),
+    .supply_valid(supply_valid),
+    .supply_slot(supply_slot),
+    .free_valid(free_valid),
+    .free_slot(free_slot),
+    .free_count(free_count),
+    .free_refused(free_refused),
+    .age_push_valid(age_push_valid),
+    .age_mark_valid(age_mark_valid),
+    .fault_dropped(fault_dropped)
+);
+
+bind ptr_ord_record ptr_ord_record_checker #(
+    .SESSION_W(SESSION_W),
+    .SLOT_W(SLOT_W),
+    .ROW_BITS(ROW_BITS),
+    .ROW_WORDS(ROW_WORDS)
+) u_ptr_ord_record_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc(alloc),
+    .busy(busy_reg),
+    .commit(commit),
+    .commit_insert(commit_insert),
+    .commit_delete(commit_delete),
+    .insert_found(insert_found),
+    .way_match(way_match),
+    .view_data(view_data),
+    .view_poison(view_poison),
+    .update_data(update_data_value),
+    .update_poison(update_poison_value)
+);

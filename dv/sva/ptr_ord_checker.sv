@@ -1,0 +1,193 @@
+// ptr_ord scheduling, match, slot and key checkers
+
+module ptr_ord_checker #(
+    parameter int NUM_ORDERS = 32768,
+    parameter int SLOT_W = $clog2(NUM_ORDERS),
+    parameter int RECORDS = 5,
+    parameter int FAULT_SOURCES = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic phase,
+    input logic init_done,
+    // Data slot grants and the op issued
+    input logic op_valid,
+    input logic match_issue,
+    input logic host_issue,
+    input logic walk_issue,
+    input logic issue_valid,
+    input logic [2:0] issue_op,
+    input logic [1:0] track_issue_cycle,
+    // Key table port
+    input logic [RECORDS-1:0] rec_alloc,
+    input logic [RECORDS-1:0] rec_busy,
+    input logic [3:0] key_write_en,
+    // Feedback match handshake
+    input logic match_valid,
+    input logic match_ready,
+    input logic mres_valid,
+    // Slot supply and return
+    input logic alloc,
+    input logic supply_valid,
+    input logic [SLOT_W-1:0] supply_slot,
+    input logic free_valid,
+    input logic [SLOT_W-1:0] free_slot,
+    input logic [SLOT_W:0] free_count,
+    input logic free_refused,
+    // Age queue and faults
+    input logic age_push_valid,
+    input logic age_mark_valid,
+    input logic [FAULT_SOURCES-1:0] fault_dropped
+);
+
+  localparam logic [2:0] OP_ORDER = 3'd0;
+
+  logic in_use[NUM_ORDERS];
+  logic tracking;
+
+  // Follow which slots are handed out, all free after the sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+      for (int slot = 0; slot < NUM_ORDERS; slot++) begin
+        in_use[slot] <= 1'b0;
+      end
+    end else begin
+      tracking <= init_done;
+      if (alloc) begin
+        in_use[supply_slot] <= 1'b1;
+      end
+      if (free_valid) begin
+        in_use[free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // One op per read cycle on the data table, none in write cycles
+  one_data_op :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {op_valid, match_issue, host_issue, walk_issue}
+  ));
+
+  data_op_in_read_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !phase);
+
+  // The order op issues in its own c12 with its lookup record
+  order_op_not_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> issue_valid && issue_op == OP_ORDER && !phase);
+
+  order_op_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> track_issue_cycle != 2'b00);
+
+  // One key lookup per read cycle, key writes in write cycles only
+  one_key_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_alloc));
+
+  key_lookup_in_read_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_alloc != '0 |-> !phase);
+
+  lookup_into_free_record :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_alloc & rec_busy) == '0);
+
+  key_write_in_write_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) key_write_en != 4'b0000 |-> phase);
+
+  // Match results four cycles after the issue, and only then
+  match_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) match_ready |-> match_valid && !phase);
+
+  result_after_match :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid && match_ready |-> ##4 mres_valid);
+
+  result_only_after_match :
+  assert property (@(posedge clk) disable iff (!rst_n) mres_valid |-> $past(
+      match_valid && match_ready, 4
+  ));
+
+  // A slot is handed out only while free and comes back only once
+  slot_supplied :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> supply_valid);
+
+  slot_not_handed_out_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking && alloc |-> !in_use[supply_slot]);
+
+  slot_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking && free_valid |-> in_use[free_slot]);
+
+  free_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_refused);
+
+  free_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) <= NUM_ORDERS);
+
+  // One age queue change per X2, and no fault event lost
+  one_age_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !(age_push_valid && age_mark_valid));
+
+  no_fault_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_dropped == '0);
+
+endmodule
+
+// Key uniqueness and eviction checker of each lookup record
+module ptr_ord_record_checker #(
+    parameter int SESSION_W = 10,
+    parameter int SLOT_W = 15,
+    parameter int ROW_BITS = 1024,
+    parameter int ROW_WORDS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc,
+    input logic busy,
+    input logic commit,
+    input logic commit_insert,
+    input logic commit_delete,
+    input logic insert_found,
+    input logic [15:0] way_match,
+    input logic [ROW_BITS-1:0] view_data,
+    input logic [ROW_WORDS-1:0] view_poison,
+    input logic [ROW_BITS-1:0] update_data,
+    input logic [ROW_WORDS-1:0] update_poison
+);
+
+  localparam int WAYS = 16;
+  localparam int WAY_BITS = 64;
+  localparam int VALID_BIT = 63;
+
+  logic [WAYS-1:0] way_kept;
+  logic [WAYS-1:0] way_was_free;
+
+  // A way may change only if it was free or held the deleted key
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      way_was_free[way] = !view_data[way*WAY_BITS+VALID_BIT] && !view_poison[2*way+1];
+      way_kept[way] = (update_data[way*WAY_BITS+:WAY_BITS] == view_data[way*WAY_BITS+:WAY_BITS]) &&
+          (update_poison[2*way+:2] == view_poison[2*way+:2]);
+    end
+  end
+
+  record_allocated_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy);
+
+  commit_on_busy_record :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> busy);
+
+  // An insert needs a free way and a key not already present
+  key_never_present_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_insert |-> way_match == '0);
+
+  insert_never_evicts :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_insert |-> insert_found);
+
+  // A delete removes exactly the one way of its key
+  delete_finds_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_delete |-> $onehot(
+      way_match
+  ));
+
+  only_free_or_deleted_ways_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> (~way_kept & ~way_was_free & ~(commit_delete ? way_match : '0)) == '0);
+
+endmodule

@@ -1,0 +1,801 @@
+"""ptr_ord unit tests against the reference model of the order table."""
+
+import os
+import random
+
+import cocotb
+
+from ord_bench import (
+    CAUSE_AGE_EXPIRED,
+    CAUSE_ECC_DOUBLE,
+    CAUSE_ECC_SINGLE,
+    CAUSE_AGE_LOST,
+    CAUSE_SLOT_LOST,
+    HOP_INVALIDATE,
+    HOP_READ,
+    HOP_WRITE,
+    HST_BAD_COMMAND,
+    HST_BAD_INDEX,
+    HST_NOT_FOUND,
+    HST_OK,
+    TBL_AGE,
+    TBL_FREE_LIST,
+    TBL_ORDER,
+    TBL_ORDER_KEY,
+    OrdBench,
+    encode,
+    random_key,
+)
+from ord_model import (
+    MATCH_NAMES,
+    MK_ACK_NEW,
+    MK_ACK_REPLACE,
+    MK_CANCEL_ACK,
+    MK_FILL,
+    MK_REJ_CANCEL,
+    MK_REJ_NEW,
+    MK_REJ_REPLACE,
+    OPK_CANCEL,
+    OPK_NEW,
+    OPK_REPLACE,
+    OST_DUPLICATE,
+    OST_FULL,
+    OST_OK,
+    OST_PENDING,
+    OST_TOO_SMALL,
+    buckets,
+    filling_keys,
+    solve_keys,
+)
+
+ALL_MATCHES = list(MATCH_NAMES)
+
+
+def parameters(dut):
+    return (
+        int(os.environ.get("ORD_NUM_SESSIONS", "64")),
+        int(os.environ.get("ORD_NUM_ORDERS", "4096")),
+        int(os.environ.get("ORD_NUM_INSTRUMENTS", "1024")),
+    )
+
+
+async def new_bench(dut):
+    sessions, orders, instruments = parameters(dut)
+    bench = OrdBench(dut, sessions, orders, instruments)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_lifecycle(dut):
+    """New, ack, fill, replace, cancel and their answers on a few keys."""
+    bench = await new_bench(dut)
+    key = (3, 1001)
+    other = (3, 1002)
+    bench.send_order(OPK_NEW, key, price=50, quantity=100, instrument=7, side=1)
+    bench.send_order(OPK_NEW, other, price=60, quantity=10)
+    await bench.run_until_idle()
+    bench.send_match(MK_ACK_NEW, key)
+    bench.send_match(MK_FILL, key, 30)
+    await bench.run_until_idle()
+    bench.send_order(OPK_REPLACE, key, price=55, quantity=120, instrument=7, side=1)
+    bench.send_order(OPK_CANCEL, other)
+    bench.send_order(OPK_CANCEL, key)
+    await bench.run_until_idle()
+    bench.send_match(MK_ACK_REPLACE, key)
+    bench.send_match(MK_CANCEL_ACK, other)
+    bench.send_match(MK_FILL, key, 90)
+    bench.send_match(MK_ACK_NEW, other)
+    await bench.run_until_idle()
+    bench.log.info("orders left %d, model %s", len(bench.model.entries), bench.model.entries)
+    bench.scan_tables()
+    bench.finish()
+
+
+async def random_stream(bench, rng, cycles, pool_size, match_rate=0.6):
+    """Order ops at every admission slot and matches of every kind at random times."""
+    pool = [random_key(rng, bench.num_sessions) for _ in range(pool_size)]
+    instruments = {key: rng.randrange(bench.num_instruments) for key in pool}
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        if bench.next_c0 <= bench.cycle + 4:
+            key = rng.choice(pool)
+            kind = rng.choice([OPK_NEW, OPK_NEW, OPK_CANCEL, OPK_REPLACE])
+            instrument = instruments[key] if rng.random() < 0.9 else rng.randrange(bench.num_instruments)
+            bench.send_order(
+                kind, key,
+                accept=rng.random() < 0.8,
+                instrument=instrument,
+                side=key[1] & 1 if rng.random() < 0.95 else 1 - (key[1] & 1),
+                price=rng.randrange(1, 1000),
+                quantity=rng.choice([1, 5, 10, 20, 50, rng.randrange(1, 200)]),
+                void=rng.random() < 0.05,
+                generated=rng.random() < 0.05,
+                c0=bench.next_c0 + 2 * rng.choice([0, 0, 0, 1, 2]),
+            )
+        if not bench.matches and rng.random() < match_rate / 4:
+            key = rng.choice(pool)
+            kind = rng.choice(ALL_MATCHES)
+            quantity = rng.choice([1, 5, 10, 25, 100, 0xFFFFFFFF]) if kind == MK_FILL else 0
+            bench.send_match(kind, key, quantity)
+        await bench.step()
+    await bench.run_until_idle()
+
+
+@cocotb.test()
+async def test_random_stream(dut):
+    """Random streams of order ops and matches on a small key pool, then a table scan."""
+    bench = await new_bench(dut)
+    rng = random.Random(int(os.environ.get("ORD_SEED", "7")))
+    cycles = int(os.environ.get("ORD_RANDOM_CYCLES", "20000"))
+    for pool_size in (6, 40):
+        await random_stream(bench, rng, cycles // 2, pool_size)
+        bench.log.info("random stream on %d keys: %d order slots, %d matches, %d open orders",
+                       pool_size, bench.stats["orders"], bench.stats["matches"], len(bench.model.entries))
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_duplicate_in_pipeline(dut):
+    """A second new order on a key whose first new is still in the pipeline."""
+    bench = await new_bench(dut)
+    for index, accept in enumerate((True, False, True)):
+        key = (5, 7000 + index)
+        first = bench.send_order(OPK_NEW, key, accept=accept)
+        second = bench.send_order(OPK_NEW, key)
+        bench.send_order(OPK_CANCEL, key)
+        await bench.run_until_idle()
+        bench.check(second.status == (OST_DUPLICATE if accept else OST_OK),
+                    f"second new on {key} after accept={accept}: status {second.status}")
+        bench.log.info("new after new (first accepted %s): %d", accept, second.status)
+        assert first.accepted == accept
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_forwarding_distances(dut):
+    """Matches issued at every even distance before and after order ops on one key."""
+    bench = await new_bench(dut)
+    serial = 0
+    for distance in range(-14, 16, 2):
+        for kind in (MK_ACK_NEW, MK_FILL, MK_CANCEL_ACK, MK_REJ_NEW):
+            serial += 1
+            key = (9, 20000 + serial)
+            await bench.step(30)
+            bench.send_order(OPK_NEW, key, quantity=10)
+            order = bench.send_order(OPK_CANCEL, key)
+            issue = order.c0 + 12 + distance
+            if issue == order.c0 + 12 or issue == order.c0 + 4:
+                continue
+            bench.send_match(kind, key, 4 if kind == MK_FILL else 0, at=issue - 2)
+            await bench.run_until_idle()
+        bench.log.info("distance %+d done", distance)
+    # New orders racing matches that delete the same key
+    for distance in range(-12, 14, 2):
+        serial += 1
+        key = (11, 30000 + serial)
+        await bench.step(30)
+        bench.send_order(OPK_NEW, key, quantity=10)
+        await bench.run_until_idle()
+        order = bench.send_order(OPK_NEW, key, quantity=10)
+        issue = order.c0 + 12 + distance
+        if issue == order.c0 + 12:
+            continue
+        bench.send_match(MK_CANCEL_ACK, key, at=issue - 2)
+        bench.send_match(MK_ACK_NEW, key, at=issue + 2)
+        await bench.run_until_idle()
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_closed_orders(dut):
+    """Fills that complete an order with a request pending close it until the answer."""
+    bench = await new_bench(dut)
+    cases = [
+        (OPK_CANCEL, [MK_REJ_CANCEL]),
+        (OPK_CANCEL, [MK_CANCEL_ACK]),
+        (OPK_REPLACE, [MK_REJ_REPLACE]),
+        (OPK_REPLACE, [MK_ACK_REPLACE]),
+        (None, [MK_ACK_NEW]),
+        (None, [MK_REJ_NEW]),
+    ]
+    for index, (request, answers) in enumerate(cases):
+        key = (12, 40000 + index)
+        bench.send_order(OPK_NEW, key, quantity=10)
+        await bench.run_until_idle()
+        if request is not None:
+            bench.send_match(MK_ACK_NEW, key)
+            await bench.run_until_idle()
+            bench.send_order(request, key, quantity=30)
+            await bench.run_until_idle()
+        bench.send_match(MK_FILL, key, 10)
+        await bench.run_until_idle()
+        entry = bench.model.entries.get(key)
+        bench.check(entry is not None and entry.closed, f"{key} should be closed")
+        # A cancel on a closed order is pending, a new one is a duplicate
+        cancel = bench.send_order(OPK_CANCEL, key)
+        duplicate = bench.send_order(OPK_NEW, key)
+        bench.send_match(MK_FILL, key, 5)
+        await bench.run_until_idle()
+        bench.check(cancel.status == OST_PENDING and duplicate.status == OST_DUPLICATE,
+                    f"closed {key}: cancel {cancel.status}, new {duplicate.status}")
+        for answer in answers:
+            bench.send_match(answer, key)
+        await bench.run_until_idle()
+        bench.log.info("closed order answered by %s: left %s", [MATCH_NAMES[a] for a in answers],
+                       bench.model.entries.get(key))
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_replace_sizes(dut):
+    """Replaces whose new total is below, at and above the executed quantity."""
+    bench = await new_bench(dut)
+    for index, new_total in enumerate((30, 59, 60, 61, 200)):
+        key = (14, 50000 + index)
+        bench.send_order(OPK_NEW, key, quantity=100, price=10)
+        await bench.run_until_idle()
+        bench.send_match(MK_ACK_NEW, key)
+        bench.send_match(MK_FILL, key, 60)
+        await bench.run_until_idle()
+        replace = bench.send_order(OPK_REPLACE, key, quantity=new_total, price=12)
+        await bench.run_until_idle()
+        expected = OST_TOO_SMALL if new_total <= 60 else OST_OK
+        bench.check(replace.status == expected, f"replace to {new_total} after 60 filled: {replace.status}")
+        if replace.status == OST_OK:
+            bench.send_match(MK_FILL, key, 1)
+            bench.send_match(MK_ACK_REPLACE, key)
+            await bench.run_until_idle()
+        bench.log.info("replace to %d after fill of 60: status %d, left %s", new_total, replace.status,
+                       bench.model.entries.get(key))
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_table_full(dut):
+    """Keys chosen through the hash fill four candidate buckets: the next new key is full, nothing evicted."""
+    bench = await new_bench(dut)
+    base = (17, 0x1234_5678)
+    keys = filling_keys(base, bench.session_w, bench.bucket_w)
+    assert keys is not None, "no key sequence fills the candidate buckets at this size"
+    target = buckets(base[0], base[1], bench.bucket_w)
+    for key in keys:
+        bench.send_order(OPK_NEW, key)
+    waiting = bench.send_order(OPK_NEW, base)
+    await bench.run_until_idle()
+    held = [key for key, (bank, index, _) in bench.model.keys.where.items() if target[bank] == index]
+    bench.log.info("%d keys sent, %d of them in the four candidate buckets of %s; the next new key got status %d",
+                   len(keys), len(held), base, waiting.status)
+    bench.check(len(held) == 16 and waiting.status == OST_FULL,
+                f"{len(held)} ways held, new key status {waiting.status}")
+    # Every accepted key is still found
+    for key in keys:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    # Freeing one way of the target lets the waiting key in, and only one
+    bench.send_match(MK_CANCEL_ACK, held[5])
+    await bench.run_until_idle()
+    retry = bench.send_order(OPK_NEW, base)
+    other = [key for key in solve_keys(dict(enumerate(target)), bench.session_w, bench.bucket_w, 64)
+             if key not in bench.model.entries and key != base]
+    again = bench.send_order(OPK_NEW, other[0]) if other else None
+    await bench.run_until_idle()
+    bench.check(retry.status == OST_OK and (again is None or again.status == OST_FULL),
+                f"after one delete: {retry.status}, then {again.status if again else None}")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_occupancy(dut):
+    """Fill to NUM_ORDERS open orders and churn, counting table-full rejects."""
+    bench = await new_bench(dut)
+    rng = random.Random(11)
+    churn = int(os.environ.get("ORD_CHURN", str(bench.num_orders)))
+    for label, make_key in (
+        ("random keys", lambda n: (rng.randrange(bench.num_sessions), rng.getrandbits(32))),
+        ("sequential IDs per session", lambda n: (n % bench.num_sessions, n // bench.num_sessions)),
+    ):
+        serial = 0
+        bench.stats["full"] = 0
+        bench.stats["slot_full"] = 0
+        open_keys = []
+        # Fill
+        while len(bench.model.entries) < bench.num_orders and serial < 2 * bench.num_orders:
+            key = make_key(serial)
+            serial += 1
+            if key in bench.model.entries:
+                continue
+            message = bench.send_order(OPK_NEW, key)
+            open_keys.append(key)
+            await bench.step(8)
+            if serial % 1024 == 0:
+                bench.log.info("%s: %d sent, %d open, %d bucket-full rejects", label, serial,
+                               len(bench.model.entries), bench.stats["full"])
+        await bench.run_until_idle()
+        fill_full = bench.stats["full"]
+        # Churn at full occupancy: each delete is followed by a new key
+        open_keys = list(bench.model.entries)
+        rng.shuffle(open_keys)
+        for step in range(churn):
+            victim = open_keys.pop()
+            bench.send_match(MK_CANCEL_ACK, victim)
+            key = make_key(serial)
+            serial += 1
+            while key in bench.model.entries:
+                key = make_key(serial)
+                serial += 1
+            bench.send_order(OPK_NEW, key, c0=bench.cycle + 8)
+            open_keys.insert(0, key)
+            await bench.step(8)
+        await bench.run_until_idle()
+        bench.log.info(
+            "OCCUPANCY %s, NUM_ORDERS %d: %d bucket-full rejects while filling to %d open orders, "
+            "%d in %d churn steps at full occupancy (%d slot-full rejects)",
+            label, bench.num_orders, fill_full, len(bench.model.entries),
+            bench.stats["full"] - fill_full, churn, bench.stats["slot_full"])
+        bench.scan_tables()
+        # Empty the table for the next key pattern
+        for key in list(bench.model.entries):
+            bench.send_match(MK_CANCEL_ACK, key)
+            await bench.step(4)
+        await bench.run_until_idle()
+    bench.finish()
+
+
+def clean_word(code):
+    return encode(code & 0xFFFFFFFF) == code
+
+
+@cocotb.test()
+async def test_ecc_data(dut):
+    """Single-bit errors in order entries are corrected and written back; double-bit errors fail closed."""
+    bench = await new_bench(dut)
+    keys = [(20, 60000 + index) for index in range(4)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, quantity=40, price=25, account=33)
+    await bench.run_until_idle()
+    for key in keys:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    slots = {key: bench.slot_of(key)[0] for key in keys}
+    ram = bench.data_ram()
+
+    # Single-bit error in the price word, read by a fill
+    start = bench.cycle
+    await bench.flip(ram, slots[keys[0]], 3, [7])
+    bench.send_match(MK_FILL, keys[0], 5)
+    await bench.run_until_idle()
+    word = bench.macro_word(ram, slots[keys[0]], 3).value.to_unsigned()
+    single = bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER, start)
+    bench.check(clean_word(word) and word & 0xFFFFFFFF == 25, f"price word after write-back {word:#x}")
+    bench.check(any(f.entry == slots[keys[0]] for f in single), f"no single-bit event for slot {slots[keys[0]]}: {single}")
+    bench.log.info("single-bit error in slot %d: corrected, written back, %d event(s)", slots[keys[0]], len(single))
+
+    # Single-bit error in a check bit, read by a cancel
+    start = bench.cycle
+    await bench.flip(ram, slots[keys[1]], 5, [35])
+    bench.send_order(OPK_CANCEL, keys[1])
+    await bench.run_until_idle()
+    word = bench.macro_word(ram, slots[keys[1]], 5).value.to_unsigned()
+    bench.check(clean_word(word), f"executed word after write-back {word:#x}")
+    bench.check(bool(bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER, start)), "no single-bit event for a check-bit error")
+
+    # Double-bit error in the total: the order gets a table error, the match an error
+    start = bench.cycle
+    await bench.flip(ram, slots[keys[2]], 4, [1, 9])
+    bench.send_order(OPK_CANCEL, keys[2], expect_error=True, account=33)
+    bench.send_match(MK_FILL, keys[2], 5, expect={"found": 1, "applied": 0, "error": 1})
+    await bench.run_until_idle()
+    double = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER, start)
+    bench.check(any(f.entry == slots[keys[2]] and f.account == 33 and not f.global_scope for f in double),
+                f"double-bit events {double}")
+    bench.log.info("double-bit error in slot %d: %d event(s), first %s", slots[keys[2]], len(double), double[:1])
+
+    # Double-bit error in the session word: the key cannot be verified
+    start = bench.cycle
+    await bench.flip(ram, slots[keys[3]], 0, [2, 30])
+    bench.send_order(OPK_NEW, keys[3], expect_error=True)
+    bench.send_match(MK_CANCEL_ACK, keys[3], expect={"found": 0, "applied": 0, "error": 1})
+    await bench.run_until_idle()
+    double = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER, start)
+    bench.check(any(f.entry == slots[keys[3]] for f in double), f"double-bit events {double}")
+
+    # Both poisoned entries stay poisoned
+    for key, column in ((keys[2], 4), (keys[3], 0)):
+        word = bench.macro_word(ram, slots[key], column).value.to_unsigned()
+        bench.check(not clean_word(word), f"slot {slots[key]} word {column} lost its poison")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_keys(dut):
+    """Key way errors: single-bit ones are corrected by the lookup, double-bit ones fail closed."""
+    bench = await new_bench(dut)
+    keys = [(21, 61000 + index) for index in range(3)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key)
+    await bench.run_until_idle()
+    where = {key: bench.slot_of(key) for key in keys}
+
+    # Single-bit error in a clord word, read by a cancel lookup
+    start = bench.cycle
+    _, bank, index, way = where[keys[0]]
+    await bench.flip(bench.key_ram(bank), index, 2 * way, [12])
+    bench.send_order(OPK_CANCEL, keys[0])
+    await bench.run_until_idle()
+    word = bench.macro_word(bench.key_ram(bank), index, 2 * way).value.to_unsigned()
+    events = bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start)
+    bench.check(word == encode(keys[0][1]), f"clord word after write-back {word:#x}")
+    bench.check(any(f.entry == (bank << bench.bucket_w | index) for f in events), f"key single-bit events {events}")
+    bench.log.info("single-bit key error in bank %d bucket %d: corrected, %d event(s)", bank, index, len(events))
+
+    # Double-bit error in the valid and slot word: the key is lost to lookups
+    start = bench.cycle
+    _, bank, index, way = where[keys[1]]
+    await bench.flip(bench.key_ram(bank), index, 2 * way + 1, [0, 31])
+    bench.send_order(OPK_NEW, keys[1], expect_error=True)
+    bench.send_match(MK_ACK_NEW, keys[1], expect={"found": 0, "applied": 0, "error": 1})
+    await bench.run_until_idle()
+    events = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start)
+    bench.check(any(f.global_scope for f in events), f"key double-bit events {events}")
+    bench.log.info("double-bit key error in bank %d bucket %d: %d global event(s)", bank, index, len(events))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_host(dut):
+    """Host read and invalidate of order entries by slot."""
+    bench = await new_bench(dut)
+    key = (22, 62000)
+    bench.send_order(OPK_NEW, key, price=77, quantity=66, instrument=123, side=1, account=44)
+    await bench.run_until_idle()
+    slot = bench.slot_of(key)[0]
+
+    async def command(op, index, table=TBL_ORDER, wait=200):
+        request = bench.host(op, index, table)
+        for _ in range(wait):
+            await bench.step()
+            if request["response"] is not None:
+                return request["response"]
+        bench.host_request = None
+        return None
+
+    response = await command(HOP_READ, slot)
+    words = [(response[2] >> (32 * index)) & 0xFFFFFFFF for index in range(8)] if response else []
+    expected_words = [22 | 1 << 16 | 1 << 18 | 1 << 20, 62000, 123, 77, 66, 0, 0, 0]
+    bench.check(response is not None and response[1] == HST_OK and words == expected_words,
+                f"read of slot {slot}: {response and response[1]} {words}")
+    for op, index, status in ((HOP_READ, bench.num_orders, HST_BAD_INDEX), (HOP_WRITE, slot, HST_BAD_COMMAND),
+                              (HOP_INVALIDATE, (slot + 1) % bench.num_orders, HST_NOT_FOUND)):
+        response = await command(op, index)
+        bench.check(response is not None and response[1] == status, f"op {op} index {index}: {response}")
+    response = await command(HOP_READ, slot, table=3, wait=60)
+    bench.check(response is None, "a request for another table was answered")
+    response = await command(HOP_INVALIDATE, slot)
+    bench.check(response is not None and response[1] == HST_OK, f"invalidate: {response}")
+    bench.model.delete(key)
+    bench.send_match(MK_ACK_NEW, key)
+    again = bench.send_order(OPK_NEW, key)
+    await bench.run_until_idle()
+    bench.check(again.status == OST_OK, f"new after invalidate: {again.status}")
+    bench.log.info("host read, bad index, bad command, not found, foreign table and invalidate checked")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_age(dut):
+    """Unanswered requests raise AGE_EXPIRED for their account within 16 cycles of expiry."""
+    bench = await new_bench(dut)
+    timeout = 300
+    bench.age_timeout = timeout
+    answered = [(23, 63000 + index) for index in range(4)]
+    silent = [(24, 64000 + index) for index in range(4)]
+    messages = {}
+    for index in range(4):
+        messages[answered[index]] = bench.send_order(OPK_NEW, answered[index], account=5)
+        messages[silent[index]] = bench.send_order(OPK_NEW, silent[index], account=6 + index)
+    await bench.run_until_idle(extra=0)
+    for key in answered:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    await bench.step(timeout + 40)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    bench.check(sorted(f.account for f in expired) == [6, 7, 8, 9], f"expiry events {expired}")
+    for fault in expired:
+        key = silent[fault.account - 6]
+        deadline = messages[key].c0 + 16 + timeout + 1
+        bench.check(deadline <= fault.cycle <= deadline + 16, f"{key} expired at {deadline}, event in {fault.cycle}")
+        bench.log.info("request of account %d expired in cycle %d, event %d cycles later", fault.account,
+                       deadline, fault.cycle - deadline)
+    # A cancel answered in time raises nothing, one left unanswered expires
+    for key in answered[:2]:
+        bench.send_order(OPK_CANCEL, key, account=5)
+    await bench.run_until_idle()
+    bench.send_match(MK_CANCEL_ACK, answered[0])
+    await bench.step(timeout + 40)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    bench.check(len(expired) == 5 and expired[-1].account == 5, f"expiry events after cancels {expired}")
+    # With the timeout off, nothing is timed
+    bench.age_timeout = 0
+    bench.send_order(OPK_NEW, (25, 65000), account=12)
+    await bench.run_until_idle()
+    bench.age_timeout = 20
+    await bench.step(100)
+    bench.check(len(bench.faults_of(CAUSE_AGE_EXPIRED)) == 5, "a request sent with the age check off expired")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel(dut):
+    """Mass cancel marks every idle order of its scope once, defers pending ones and completes."""
+    bench = await new_bench(dut)
+    rng = random.Random(5)
+    keys = [(session, 70000 + index) for session in (1, 2, 3) for index in range(12)]
+    accounts = {key: 40 + key[0] % 2 for key in keys}
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=accounts[key], instrument=key[1] % 512, side=key[1] & 1)
+    await bench.run_until_idle()
+    # Leave a few of session 2 pending new
+    waiting = [key for key in keys if key[0] == 2][:3]
+    for key in keys:
+        if key not in waiting:
+            bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+
+    # Session scope with no room in the egress queue at first
+    bench.gc_room = 0
+    bench.mass_cancel(1, 2)
+    await bench.step(3 * bench.num_orders)
+    bench.check(not bench.gc_pushes and not bench.mc_done_cycles, "marked or done without room")
+    bench.gc_room = 2
+    await bench.step(3 * bench.num_orders)
+    scope = [key for key in keys if key[0] == 2]
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    bench.check(sorted(pushed) == sorted(set(scope) - set(waiting)), f"pushed {pushed}")
+    bench.check(not bench.mc_done_cycles, "done with orders still pending new")
+    for key in waiting:
+        bench.send_match(MK_ACK_NEW, key)
+    for _ in range(12):
+        await bench.step(bench.num_orders)
+        if bench.mc_done_cycles:
+            break
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    bench.check(sorted(pushed) == sorted(scope) and len(set(pushed)) == len(pushed), f"pushed {pushed}")
+    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
+    bench.log.info("session scope: %d cancels, done in cycle %s", len(pushed), bench.mc_done_cycles)
+
+    # Account scope while fills and acks arrive
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    bench.gc_room = 15
+    bench.mass_cancel(2, 41)
+    for key in keys:
+        if key[0] != 2 and rng.random() < 0.5:
+            bench.send_match(MK_FILL, key, 1)
+    for _ in range(12):
+        await bench.step(bench.num_orders)
+        if bench.mc_done_cycles:
+            break
+    await bench.run_until_idle()
+    scope = [key for key in keys if key[0] != 2 and accounts[key] == 41]
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    bench.check(sorted(pushed) == sorted(scope), f"account scope pushed {pushed}, expected {scope}")
+    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
+    bench.log.info("account scope: %d cancels, done in cycle %s", len(pushed), bench.mc_done_cycles)
+
+    # Global scope leaves orders already pending cancel alone
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    bench.mass_cancel(3, 0)
+    for _ in range(12):
+        await bench.step(bench.num_orders)
+        if bench.mc_done_cycles:
+            break
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    scope = [key for key in keys if key[0] != 2 and accounts[key] == 40]
+    bench.check(sorted(pushed) == sorted(scope), f"global scope pushed {pushed}, expected {scope}")
+    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_scrub(dut):
+    """The walker corrects single-bit errors in idle entries and reports double-bit ones."""
+    bench = await new_bench(dut)
+    keys = [(26, 66000 + index) for index in range(3)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=50)
+    await bench.run_until_idle()
+    where = {key: bench.slot_of(key) for key in keys}
+    start = bench.cycle
+    await bench.flip(bench.data_ram(), where[keys[0]][0], 6, [3])
+    _, bank, index, way = where[keys[1]]
+    await bench.flip(bench.key_ram(bank), index, 2 * way, [17])
+    await bench.flip(bench.data_ram(), where[keys[2]][0], 7, [4, 5])
+    free_slot = (where[keys[0]][0] + 7) % bench.num_orders
+    await bench.flip(bench.data_ram(), free_slot, 2, [0])
+    await bench.step(3 * bench.num_orders)
+    single = bench.faults_of(CAUSE_ECC_SINGLE, since=start)
+    double = bench.faults_of(CAUSE_ECC_DOUBLE, since=start)
+    bench.check(any(f.table == TBL_ORDER and f.entry == where[keys[0]][0] for f in single), f"data scrub {single}")
+    bench.check(any(f.table == TBL_ORDER and f.entry == free_slot for f in single), f"free slot scrub {single}")
+    bench.check(any(f.table == TBL_ORDER_KEY and f.entry == (bank << bench.bucket_w | index) for f in single),
+                f"key scrub {single}")
+    bench.check(any(f.table == TBL_ORDER and f.entry == where[keys[2]][0] and f.account == 50 for f in double),
+                f"double-bit scrub {double}")
+    for slot, column in ((where[keys[0]][0], 6), (free_slot, 2)):
+        word = bench.macro_word(bench.data_ram(), slot, column).value.to_unsigned()
+        bench.check(clean_word(word), f"slot {slot} word {column} not written back: {word:#x}")
+    word = bench.macro_word(bench.key_ram(bank), index, 2 * way).value.to_unsigned()
+    bench.check(clean_word(word), f"key word not written back: {word:#x}")
+    bench.log.info("walker pass: %d single-bit and %d double-bit events", len(single), len(double))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_free_list_ecc(dut):
+    """A double-bit error in the free-slot list loses that slot and nothing else."""
+    bench = await new_bench(dut)
+    # Right after the sweep the list hands out slots in order and holds two
+    # of them ready, so word 6 is still in the RAM.
+    lost_address = 6
+    await bench.flip(bench.free_ram(), lost_address, 0, [1, 2])
+    start = bench.cycle
+    keys = [(27, 67000 + index) for index in range(12)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key)
+    await bench.run_until_idle()
+    lost = bench.faults_of(CAUSE_SLOT_LOST, TBL_FREE_LIST, start)
+    bench.check(len(lost) == 1 and lost[0].entry == lost_address, f"slot-lost events {lost}")
+    slots = sorted(bench.slot_of(key)[0] for key in keys)
+    bench.check(slots == [slot for slot in range(13) if slot != lost_address], f"slots handed out {slots}")
+    bench.log.info("free-list word %d lost; slots handed out %s", lost_address, slots)
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_random_mass_cancel(dut):
+    """Random order and match traffic while mass cancels of random scope run and the egress room varies."""
+    bench = await new_bench(dut)
+    rng = random.Random(int(os.environ.get("ORD_SEED", "7")) + 1)
+    pool = [(rng.randrange(4), rng.getrandbits(32)) for _ in range(48)]
+    accounts = {key: 10 + key[0] % 2 for key in pool}
+    instruments = {key: rng.randrange(bench.num_instruments) for key in pool}
+    cycles = int(os.environ.get("ORD_RANDOM_CYCLES", "20000"))
+    end = bench.cycle + cycles
+    scope = None
+    done = 0
+    while bench.cycle < end or scope is not None:
+        quiet = bench.cycle >= end
+        if scope is None and not quiet and bench.cycle > end - cycles + 600 and rng.random() < 0.01:
+            scope = rng.choice([(1, rng.randrange(4)), (2, rng.choice([10, 11])), (3, 0)])
+            bench.mass_cancel(*scope)
+            states = [(entry.pending, entry.closed) for entry in bench.model.entries.values()
+                      if bench.in_scope(entry, *scope)]
+            bench.log.info("mass cancel scope %d index %d at cycle %d over %d orders, %d idle", scope[0], scope[1],
+                           bench.cycle, len(states), states.count((0, False)))
+        if scope is not None and not bench.mc_scope:
+            done += 1
+            scope = None
+        if rng.random() < 0.01:
+            bench.gc_room = rng.choice([0, 1, 2, 4, 15, 15])
+        if not quiet and bench.next_c0 <= bench.cycle + 4:
+            key = rng.choice(pool)
+            kind = rng.choice([OPK_NEW, OPK_NEW, OPK_NEW, OPK_CANCEL, OPK_REPLACE])
+            entry = bench.model.entries.get(key)
+            # The kill of the scope stops new orders and replaces behind the walker,
+            # and client cancels of the scope are left out so the walker finds idle orders
+            killed = scope is not None and bench.in_scope(
+                entry or type("Key", (), {"session": key[0], "account": accounts[key]})(), *scope)
+            if not killed:
+                bench.send_order(kind, key, accept=rng.random() < 0.85, account=accounts[key],
+                                 instrument=instruments[key], side=key[1] & 1, price=rng.randrange(1, 500),
+                                 quantity=rng.choice([5, 10, 40]))
+        if not bench.matches and rng.random() < 0.12:
+            key = rng.choice(pool)
+            entry = bench.model.entries.get(key)
+            if quiet or scope is not None:
+                # Only answer what is pending, so idle orders wait for the walker
+                kinds = {1: [MK_ACK_NEW], 2: [MK_CANCEL_ACK, MK_REJ_CANCEL], 3: [MK_ACK_REPLACE, MK_REJ_REPLACE]}
+                kind = rng.choice(kinds[entry.pending]) if entry is not None and entry.pending else None
+            else:
+                kind = rng.choice(ALL_MATCHES + [MK_ACK_NEW] * 4)
+            if kind is not None:
+                bench.send_match(kind, key, rng.choice([1, 5, 40]) if kind == MK_FILL else 0)
+        if quiet and scope is not None:
+            bench.gc_room = 15
+        await bench.step()
+        if bench.cycle > end + 20 * bench.num_orders:
+            bench.check(False, f"mass cancel scope {scope} did not finish")
+            break
+    await bench.run_until_idle()
+    bench.log.info("%d mass cancels finished, %d generated cancels, %d order slots, %d matches",
+                   done, len(bench.gc_pushes), bench.stats["orders"], bench.stats["matches"])
+    # A last mass cancel on a quiet table leaves no order of its scope idle
+    bench.gc_room = 15
+    bench.mass_cancel(3, 0)
+    for _ in range(8):
+        await bench.step(bench.num_orders)
+        if bench.mc_done_cycles and bench.mc_scope is None:
+            break
+    idle = [key for key, entry in bench.model.entries.items() if entry.pending == 0 and not entry.closed]
+    bench.check(not idle, f"open idle orders after a global mass cancel: {idle}")
+    bench.check(done > 0, "no mass cancel ran")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in the middle of traffic empties every table, and the unit works after the new sweep."""
+    bench = await new_bench(dut)
+    rng = random.Random(3)
+    pool = [random_key(rng, bench.num_sessions) for _ in range(20)]
+    end = bench.cycle + 1500
+    while bench.cycle < end:
+        if bench.next_c0 <= bench.cycle + 4:
+            bench.send_order(rng.choice([OPK_NEW, OPK_NEW, OPK_CANCEL]), rng.choice(pool))
+        if not bench.matches and rng.random() < 0.1:
+            bench.send_match(rng.choice(ALL_MATCHES), rng.choice(pool), 3)
+        await bench.step()
+    held = len(bench.model.entries)
+    bench.mass_cancel(3, 0)
+    await bench.step(3)
+    bench.log.info("reset with %d orders held, ops and a mass cancel in flight", held)
+    await bench.reset()
+    bench.check(not bench.gc_pushes or bench.gc_pushes[-1][0] < 10, "generated cancel after reset")
+    bench.check(int(dut.init_done.value) == 1, "init not done")
+    # An order right at the first admission slot after the sweep
+    key = pool[0]
+    first = bench.send_order(OPK_NEW, key)
+    bench.send_match(MK_ACK_NEW, pool[1])
+    await bench.run_until_idle()
+    bench.check(first.status == OST_OK, f"first new after reset: {first.status}")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_age_lost(dut):
+    """A queued request lost to a double-bit error, or to a full queue, raises a global AGE_LOST."""
+    bench = await new_bench(dut)
+    bench.age_timeout = 100000
+    keys = [(28, 68000 + index) for index in range(6)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=3)
+    await bench.run_until_idle()
+    # Entries 0 and 1 wait in the head registers, the rest stay in the RAM
+    start = bench.cycle
+    await bench.flip(bench.age_ram(), 3, 0, [4, 20])
+    for key in keys[:3]:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    lost = bench.faults_of(CAUSE_AGE_LOST, TBL_AGE, start)
+    bench.check(len(lost) == 1 and lost[0].global_scope and lost[0].entry == 3, f"age-lost events {lost}")
+    bench.log.info("double-bit error in age entry 3: %s", lost)
+    # Entries 4 and 5 are still queued; fill the rest, then one push is lost
+    depth = bench.num_orders // 2
+    queued = 2
+    start = bench.cycle
+    for serial in range(depth - queued):
+        bench.send_order(OPK_NEW, (29, serial), account=4)
+        await bench.step(8)
+    await bench.run_until_idle()
+    bench.check(not bench.faults_of(CAUSE_AGE_LOST, TBL_AGE, start), "age-lost event before the queue was full")
+    bench.send_order(OPK_CANCEL, (29, 0), account=4)
+    bench.send_match(MK_ACK_NEW, (29, 1))
+    bench.send_order(OPK_CANCEL, (29, 1), account=4)
+    await bench.run_until_idle()
+    lost = bench.faults_of(CAUSE_AGE_LOST, TBL_AGE, start)
+    bench.check(len(lost) == 1 and lost[0].global_scope, f"full-queue events {lost}")
+    bench.log.info("queue of %d entries full after %d more pushes: %s", depth, depth - queued, lost)
+    bench.finish()

@@ -1,0 +1,270 @@
+// Order request age queue
+
+`include "ptr_defs.vh"
+
+module ptr_ord_age #(
+    parameter NUM_ORDERS = 32768,
+    parameter SESSION_W  = 10,
+    // Derived, never overridden
+    parameter AGE_PTR_W  = $clog2(NUM_ORDERS)
+) (
+    input wire clk,
+    input wire rst_n,
+    // Init sweep
+    input wire init_write,
+    input wire [AGE_PTR_W-2:0] init_index,
+    // Timebase
+    input wire read_cycle,
+    // Stamps keep only the low bits of the cycle count.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`PTR_TIME_W-1:0] now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [31:0] age_timeout,
+    // Request push at X2
+    input wire push_valid,
+    input wire [SESSION_W-1:0] push_account,
+    output wire push_ok,
+    output wire [AGE_PTR_W-1:0] push_index,
+    // Answer mark at X2
+    input wire mark_valid,
+    input wire [AGE_PTR_W-1:0] mark_index,
+    // Queue state and fault events
+    output wire [AGE_PTR_W-1:0] count,
+    output wire [`PTR_FAULT_W-1:0] fault_head,
+    output wire [`PTR_FAULT_W-1:0] fault_read,
+    output wire [`PTR_FAULT_W-1:0] fault_push
+);
+
+  localparam DEPTH = NUM_ORDERS / 2;
+  localparam ADDR_W = AGE_PTR_W - 1;
+  localparam WORD_W = `PTR_WORD_W;
+  localparam CODE_W = `PTR_CODE_W;
+  localparam STAMP_W = 21;
+  localparam ACCOUNT_LSB = 21;
+  localparam ANSWERED_BIT = 31;
+  localparam [31:0] DEPTH_VALUE = DEPTH;
+  localparam [AGE_PTR_W-1:0] FULL_COUNT = DEPTH_VALUE[AGE_PTR_W-1:0];
+  // Ages are measured on 21-bit stamps, so a longer timeout is cut to 2^20.
+  localparam [STAMP_W-1:0] LONGEST_TIMEOUT = 21'h10_0000;
+
+  reg [AGE_PTR_W-1:0] tail_reg;
+  reg [AGE_PTR_W-1:0] read_reg;
+  reg [AGE_PTR_W-1:0] count_reg;
+  reg write_pending_reg;
+  reg [ADDR_W-1:0] write_addr_reg;
+  reg [WORD_W-1:0] write_word_reg;
+  reg inflight_reg;
+  reg [AGE_PTR_W-1:0] inflight_index_reg;
+  reg inflight_answered_reg;
+  reg [1:0] head_valid_reg;
+  reg [AGE_PTR_W-1:0] head_index_reg[0:1];
+  reg [STAMP_W-1:0] head_stamp_reg[0:1];
+  reg [SESSION_W-1:0] head_account_reg[0:1];
+  reg [1:0] head_answered_reg;
+  reg [`PTR_FAULT_W-1:0] fault_head_reg;
+  reg [`PTR_FAULT_W-1:0] fault_read_reg;
+  reg [`PTR_FAULT_W-1:0] fault_push_reg;
+
+  wire enabled;
+  wire push;
+  wire push_lost;
+  wire mark_in_ram;
+  wire [1:0] mark_head;
+  wire mark_read;
+  wire ram_read;
+  wire ram_en;
+  wire ram_we;
+  wire [ADDR_W-1:0] ram_addr;
+  wire [CODE_W-1:0] ram_wcode;
+  wire [CODE_W-1:0] ram_rcode;
+  wire [WORD_W-1:0] read_word;
+  wire read_single;
+  wire read_double;
+  wire arrive;
+  wire read_lost;
+  wire [STAMP_W-1:0] limit;
+  wire [STAMP_W-1:0] head_age;
+  wire head_answered;
+  wire head_expired;
+  wire pop;
+  wire [1:0] head_count;
+
+  assign enabled = (age_timeout != 32'd0);
+
+  // Accept a push while there is room
+  assign push_ok = enabled && (count_reg != FULL_COUNT);
+  assign push_index = tail_reg;
+  assign push = push_valid && push_ok;
+  assign push_lost = push_valid && enabled && !push_ok;
+
+  // Locate a marked request
+  assign mark_in_ram = mark_valid && ((mark_index - read_reg) < (tail_reg - read_reg));
+  assign mark_head[0] = mark_valid && head_valid_reg[0] && (head_index_reg[0] == mark_index);
+  assign mark_head[1] = mark_valid && head_valid_reg[1] && (head_index_reg[1] == mark_index);
+  assign mark_read = mark_valid && ram_read && (read_reg == mark_index);
+
+  // Read ahead in read cycles and write in write cycles
+  assign head_count = {1'b0, head_valid_reg[0]} + {1'b0, head_valid_reg[1]};
+  assign ram_read = !init_write && read_cycle && (read_reg != tail_reg) && (head_count < 2'd2);
+
+  assign ram_en = init_write || ram_read || write_pending_reg;
+  assign ram_we = init_write || write_pending_reg;
+  assign ram_addr = init_write ? init_index : write_pending_reg ? write_addr_reg : read_reg[ADDR_W-1:0];
+
+  ptr_secded_enc u_enc (
+      .data(init_write ? {WORD_W{1'b0}} : write_word_reg),
+      .code(ram_wcode)
+  );
+
+  ptr_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wcode),
+      .rdata(ram_rcode)
+  );
+
+  ptr_secded_dec u_dec (
+      .code(ram_rcode),
+      .data(read_word),
+      .single_error(read_single),
+      .double_error(read_double)
+  );
+
+  assign arrive = inflight_reg && !read_double;
+  assign read_lost = inflight_reg && read_double;
+
+  // Check the oldest request against the timeout
+  assign limit = (age_timeout[31:STAMP_W-1] != {(32 - STAMP_W + 1) {1'b0}}) ? LONGEST_TIMEOUT :
+      age_timeout[STAMP_W-1:0];
+  assign head_age = now[STAMP_W-1:0] - head_stamp_reg[0];
+  assign head_answered = head_answered_reg[0] || mark_head[0];
+  assign head_expired = head_age > limit;
+  assign pop = head_valid_reg[0] && (head_answered || !enabled || head_expired);
+
+  // Move pointers, count and the pending write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_reg <= {AGE_PTR_W{1'b0}};
+      read_reg <= {AGE_PTR_W{1'b0}};
+      count_reg <= {AGE_PTR_W{1'b0}};
+      write_pending_reg <= 1'b0;
+      inflight_reg <= 1'b0;
+      inflight_answered_reg <= 1'b0;
+    end else begin
+      write_pending_reg <= push || mark_in_ram;
+      inflight_reg <= ram_read;
+      inflight_answered_reg <= mark_read;
+      if (push) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (ram_read) begin
+        read_reg <= read_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{(AGE_PTR_W - 1) {1'b0}}, push} - {{(AGE_PTR_W - 1) {1'b0}}, pop} -
+          {{(AGE_PTR_W - 1) {1'b0}}, read_lost};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_read) begin
+      inflight_index_reg <= read_reg;
+    end
+    if (push) begin
+      write_addr_reg <= tail_reg[ADDR_W-1:0];
+      write_word_reg <= {WORD_W{1'b0}};
+      write_word_reg[STAMP_W-1:0] <= now[STAMP_W-1:0];
+      write_word_reg[ACCOUNT_LSB+:SESSION_W] <= push_account;
+    end else if (mark_in_ram) begin
+      write_addr_reg <= mark_index[ADDR_W-1:0];
+      write_word_reg <= {WORD_W{1'b0}};
+      write_word_reg[ANSWERED_BIT] <= 1'b1;
+    end
+  end
+
+  // Shift the two oldest requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 2'b00;
+      head_answered_reg <= 2'b00;
+    end else begin
+      head_answered_reg <= head_answered_reg | mark_head;
+      if (pop) begin
+        head_valid_reg[0] <= head_valid_reg[1];
+        head_index_reg[0] <= head_index_reg[1];
+        head_stamp_reg[0] <= head_stamp_reg[1];
+        head_account_reg[0] <= head_account_reg[1];
+        head_answered_reg[0] <= head_answered_reg[1] || mark_head[1];
+        head_valid_reg[1] <= 1'b0;
+      end
+      if (arrive) begin
+        if (pop ? !head_valid_reg[1] : !head_valid_reg[0]) begin
+          head_valid_reg[0] <= 1'b1;
+          head_index_reg[0] <= inflight_index_reg;
+          head_stamp_reg[0] <= read_word[STAMP_W-1:0];
+          head_account_reg[0] <= read_word[ACCOUNT_LSB+:SESSION_W];
+          head_answered_reg[0] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
+        end else begin
+          head_valid_reg[1] <= 1'b1;
+          head_index_reg[1] <= inflight_index_reg;
+          head_stamp_reg[1] <= read_word[STAMP_W-1:0];
+          head_account_reg[1] <= read_word[ACCOUNT_LSB+:SESSION_W];
+          head_answered_reg[1] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
+        end
+      end
+    end
+  end
+
+  // Raise expiry, lost-entry and corrected-word events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_head_reg <= {`PTR_FAULT_W{1'b0}};
+      fault_read_reg <= {`PTR_FAULT_W{1'b0}};
+      fault_push_reg <= {`PTR_FAULT_W{1'b0}};
+    end else begin
+      fault_head_reg <= {`PTR_FAULT_W{1'b0}};
+      fault_read_reg <= {`PTR_FAULT_W{1'b0}};
+      fault_push_reg <= {`PTR_FAULT_W{1'b0}};
+
+      if (pop && enabled && !head_answered) begin
+        fault_head_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_head_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_AGE_EXPIRED;
+        fault_head_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_AGE;
+        fault_head_reg[`PTR_FAULT_ACCOUNT] <= {
+          {(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, head_account_reg[0]
+        };
+        fault_head_reg[`PTR_FAULT_ENTRY] <= {
+          {(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, head_index_reg[0]
+        };
+      end
+
+      if (read_lost || (inflight_reg && read_single)) begin
+        fault_read_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_read_reg[`PTR_FAULT_GLOBAL] <= read_lost;
+        fault_read_reg[`PTR_FAULT_CAUSE] <= read_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
+        fault_read_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_AGE;
+        fault_read_reg[`PTR_FAULT_ENTRY] <= {
+          {(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, inflight_index_reg
+        };
+      end
+
+      if (push_lost) begin
+        fault_push_reg[`PTR_FAULT_VALID]  <= 1'b1;
+        fault_push_reg[`PTR_FAULT_GLOBAL] <= 1'b1;
+        fault_push_reg[`PTR_FAULT_CAUSE]  <= `PTR_CAUSE_AGE_LOST;
+        fault_push_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
+        fault_push_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, tail_reg};
+      end
+    end
+  end
+
+  assign count = count_reg;
+  assign fault_head = fault_head_reg;
+  assign fault_read = fault_read_reg;
+  assign fault_push = fault_push_reg;
+
+endmodule

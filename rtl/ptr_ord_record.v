@@ -1,0 +1,278 @@
+// Order key lookup record
+
+`include "ptr_defs.vh"
+
+module ptr_ord_record #(
+    parameter SESSION_W = 10,
+    parameter SLOT_W = 15,
+    parameter BUCKET_W = 12,
+    // Derived, never overridden
+    parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
+    parameter ROW_WORDS = 4 * 4 * 2
+) (
+    input wire clk,
+    input wire rst_n,
+    // Lookup start, read cycle
+    input wire alloc,
+    input wire [4*BUCKET_W-1:0] alloc_bucket,
+    input wire [SESSION_W-1:0] alloc_session,
+    input wire [`PTR_CLORD_W-1:0] alloc_clord,
+    // Decoded key table data, the cycle after alloc
+    input wire [ROW_BITS-1:0] read_data,
+    input wire [ROW_WORDS-1:0] read_single,
+    input wire [ROW_WORDS-1:0] read_double,
+    // Key table write in progress
+    input wire [3:0] write_en,
+    input wire [4*BUCKET_W-1:0] write_bucket,
+    input wire [ROW_BITS-1:0] write_data,
+    input wire [ROW_WORDS-1:0] write_poison,
+    // Commit of the owning op, X2
+    input wire commit,
+    input wire commit_insert,
+    input wire [SLOT_W-1:0] commit_slot,
+    input wire commit_delete,
+    input wire release_record,
+    // State and search results
+    output wire busy,
+    output wire hit,
+    output wire [SLOT_W-1:0] hit_slot,
+    output wire maybe,
+    output wire full,
+    output wire [3:0] load_single,
+    output wire [3:0] load_double,
+    output wire [4*BUCKET_W-1:0] bucket,
+    // Bucket writes proposed at commit
+    output wire [3:0] update_en,
+    output wire [ROW_BITS-1:0] update_data,
+    output wire [ROW_WORDS-1:0] update_poison
+);
+
+  localparam BANKS = 4;
+  localparam WAYS = 4;
+  localparam ROW_WAYS = BANKS * WAYS;
+  localparam WORD_W = `PTR_WORD_W;
+  localparam WAY_BITS = 2 * WORD_W;
+  localparam BUCKET_BITS = WAYS * WAY_BITS;
+  localparam BUCKET_WORDS = 2 * WAYS;
+
+  // Second word of a way
+  localparam WAY_SLOT_LSB = 0;
+  localparam WAY_SESSION_LSB = 16;
+  localparam WAY_VALID_BIT = 31;
+
+  reg busy_reg;
+  reg load_reg;
+  reg [4*BUCKET_W-1:0] bucket_reg;
+  reg [SESSION_W-1:0] session_reg;
+  reg [`PTR_CLORD_W-1:0] clord_reg;
+  reg [ROW_BITS-1:0] data_reg;
+  reg [ROW_WORDS-1:0] poison_reg;
+  reg [BANKS-1:0] dirty_reg;
+
+  reg [BANKS-1:0] snoop;
+  reg [ROW_BITS-1:0] view_data;
+  reg [ROW_WORDS-1:0] view_poison;
+
+  reg hit_value;
+  reg [SLOT_W-1:0] hit_slot_value;
+  reg maybe_value;
+  reg [ROW_WAYS-1:0] way_match;
+  reg [ROW_WAYS-1:0] way_used;
+  reg [2:0] bank_load[0:BANKS-1];
+  reg [1:0] insert_bank;
+  reg [1:0] insert_way;
+  reg insert_found;
+  reg [2:0] least_load;
+  reg full_value;
+
+  reg [BANKS-1:0] modified;
+  reg [ROW_BITS-1:0] update_data_value;
+  reg [ROW_WORDS-1:0] update_poison_value;
+
+  integer snoop_bank;
+  integer state_bank;
+  integer hold_bank;
+  integer view_bank;
+  integer search_way;
+  integer load_bank;
+  integer load_way;
+  integer free_way;
+  integer update_bank;
+  integer update_way;
+  reg [3:0] insert_index;
+
+  reg [WORD_W-1:0] word0;
+  reg [WORD_W-1:0] word1;
+  reg poison0;
+  reg poison1;
+
+  // Find writes that land on the held buckets this cycle
+  always @(*) begin
+    for (snoop_bank = 0; snoop_bank < BANKS; snoop_bank = snoop_bank + 1) begin
+      snoop[snoop_bank] = busy_reg && write_en[snoop_bank] &&
+          (write_bucket[snoop_bank*BUCKET_W+:BUCKET_W] == bucket_reg[snoop_bank*BUCKET_W+:BUCKET_W]);
+    end
+  end
+
+  // Track lookup, load, snooped writes and commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      load_reg  <= 1'b0;
+      dirty_reg <= {BANKS{1'b0}};
+    end else begin
+      if (alloc) begin
+        busy_reg  <= 1'b1;
+        load_reg  <= 1'b1;
+        dirty_reg <= {BANKS{1'b0}};
+      end else begin
+        load_reg <= 1'b0;
+        if (release_record) begin
+          busy_reg <= 1'b0;
+        end
+        for (state_bank = 0; state_bank < BANKS; state_bank = state_bank + 1) begin
+          if (snoop[state_bank]) begin
+            dirty_reg[state_bank] <= 1'b0;
+          end else if (load_reg) begin
+            dirty_reg[state_bank] <= |read_single[state_bank*BUCKET_WORDS+:BUCKET_WORDS];
+          end
+        end
+      end
+    end
+  end
+
+  // Hold the key, the buckets and their current contents
+  always @(posedge clk) begin
+    if (alloc) begin
+      bucket_reg  <= alloc_bucket;
+      session_reg <= alloc_session;
+      clord_reg   <= alloc_clord;
+    end
+    for (hold_bank = 0; hold_bank < BANKS; hold_bank = hold_bank + 1) begin
+      if (snoop[hold_bank]) begin
+        data_reg[hold_bank*BUCKET_BITS+:BUCKET_BITS] <= write_data[hold_bank*BUCKET_BITS+:BUCKET_BITS];
+        poison_reg[hold_bank*BUCKET_WORDS+:BUCKET_WORDS] <= write_poison[hold_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end else if (load_reg) begin
+        data_reg[hold_bank*BUCKET_BITS+:BUCKET_BITS] <= read_data[hold_bank*BUCKET_BITS+:BUCKET_BITS];
+        poison_reg[hold_bank*BUCKET_WORDS+:BUCKET_WORDS] <= read_double[hold_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end
+    end
+  end
+
+  // Overlay the write in progress
+  always @(*) begin
+    for (view_bank = 0; view_bank < BANKS; view_bank = view_bank + 1) begin
+      if (snoop[view_bank]) begin
+        view_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = write_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
+        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
+            write_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end else begin
+        view_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = data_reg[view_bank*BUCKET_BITS+:BUCKET_BITS];
+        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
+            poison_reg[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end
+    end
+  end
+
+  // Search every way for the key and count the used ways
+  always @(*) begin
+    hit_value = 1'b0;
+    hit_slot_value = {SLOT_W{1'b0}};
+    maybe_value = 1'b0;
+    for (search_way = ROW_WAYS - 1; search_way >= 0; search_way = search_way - 1) begin
+      word0 = view_data[search_way*WAY_BITS+:WORD_W];
+      word1 = view_data[search_way*WAY_BITS+WORD_W+:WORD_W];
+      poison0 = view_poison[2*search_way];
+      poison1 = view_poison[2*search_way+1];
+
+      way_match[search_way] = !poison0 && !poison1 && word1[WAY_VALID_BIT] &&
+          (word1[WAY_SESSION_LSB+:SESSION_W] == session_reg) && (word0 == clord_reg);
+      way_used[search_way] = poison1 || word1[WAY_VALID_BIT];
+
+      // A poisoned way could hold the key
+      if (poison1 || (poison0 && word1[WAY_VALID_BIT] && (word1[WAY_SESSION_LSB+:SESSION_W] == session_reg))) begin
+        maybe_value = 1'b1;
+      end
+
+      if (way_match[search_way]) begin
+        hit_value = 1'b1;
+        hit_slot_value = word1[WAY_SLOT_LSB+:SLOT_W];
+      end
+    end
+  end
+
+  // Pick the least loaded bank and its first free way
+  always @(*) begin
+    full_value   = 1'b1;
+    insert_found = 1'b0;
+    insert_bank  = 2'd0;
+    insert_way   = 2'd0;
+    least_load   = 3'd4;
+    for (load_bank = 0; load_bank < BANKS; load_bank = load_bank + 1) begin
+      bank_load[load_bank] = 3'd0;
+      for (load_way = 0; load_way < WAYS; load_way = load_way + 1) begin
+        bank_load[load_bank] = bank_load[load_bank] + {2'd0, way_used[load_bank*WAYS+load_way]};
+      end
+      if (bank_load[load_bank] < least_load) begin
+        least_load  = bank_load[load_bank];
+        insert_bank = load_bank[1:0];
+        full_value  = 1'b0;
+      end
+    end
+    for (free_way = WAYS - 1; free_way >= 0; free_way = free_way - 1) begin
+      if (!way_used[{insert_bank, free_way[1:0]}]) begin
+        insert_way   = free_way[1:0];
+        insert_found = 1'b1;
+      end
+    end
+  end
+
+  // Build the buckets to write back
+  always @(*) begin
+    update_data_value = view_data;
+    update_poison_value = view_poison;
+    modified = {BANKS{1'b0}};
+    insert_index = {insert_bank, insert_way};
+
+    if (commit_insert && insert_found) begin
+      update_data_value[insert_index*WAY_BITS+:WORD_W] = clord_reg;
+      update_data_value[insert_index*WAY_BITS+WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SLOT_LSB+:SLOT_W] = commit_slot;
+      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SESSION_LSB+:SESSION_W] = session_reg;
+      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_VALID_BIT] = 1'b1;
+      update_poison_value[2*insert_index+:2] = 2'b00;
+      modified[insert_bank] = 1'b1;
+    end
+
+    for (update_bank = 0; update_bank < BANKS; update_bank = update_bank + 1) begin
+      for (update_way = 0; update_way < WAYS; update_way = update_way + 1) begin
+        if (commit_delete && way_match[update_bank*WAYS+update_way]) begin
+          update_data_value[(update_bank*WAYS+update_way)*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
+          update_poison_value[2*(update_bank*WAYS+update_way)+:2] = 2'b00;
+          modified[update_bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign busy = busy_reg;
+  assign hit = hit_value;
+  assign hit_slot = hit_slot_value;
+  assign maybe = maybe_value;
+  assign full = full_value;
+  assign bucket = bucket_reg;
+
+  // Report read errors of the banks that no write replaced
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_load
+      assign load_single[bank] = load_reg && !snoop[bank] && |read_single[bank*BUCKET_WORDS+:BUCKET_WORDS];
+      assign load_double[bank] = load_reg && !snoop[bank] && |read_double[bank*BUCKET_WORDS+:BUCKET_WORDS];
+      assign update_en[bank] = commit && (modified[bank] || dirty_reg[bank]);
+    end
+  endgenerate
+
+  assign update_data   = update_data_value;
+  assign update_poison = update_poison_value;
+
+endmodule
