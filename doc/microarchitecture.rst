@@ -260,8 +260,10 @@ notional and ``rel_quantity`` from the side's open quantity, saturating at
 zero.
 
 ``ptr_fb`` raises ``inc_valid`` and ``match_valid`` in the cycle after the
-frame's last beat, once the frame has passed its checks, so both issue in
-the first read cycle after the last beat that carries no order op.
+frame's last beat, once the frame has passed its checks. The increase issues
+in the first read cycle after the last beat that carries no order op. The
+match needs its key lookup before the data read, so ``ptr_ord`` issues it in
+the first such read cycle at or after ``fL + 3``.
 
 The match result ``mres_*`` is the order entry as it was before the match
 (``mres_found`` clear if the key is absent), ``mres_applied`` tells whether

@@ -1,0 +1,394 @@
+Innisfail-PTR verification plan
+===============================
+
+The gate is verified at its ports by a cocotb testbench on Verilator. Every
+expected value comes from a Python transaction model written from the
+interface specification, never from the RTL. The testbench drives the two
+input streams and the APB port, records every transfer on every port with
+its cycle number, and at the end of each test replays the record through the
+model. A test passes only when every inbound frame has exactly one outcome on
+the right stream, byte for byte, in order, on time, and every register and
+table word read over APB matches the model.
+
+This plan covers the top-level tests in ``dv/top``. Unit testbenches live
+under ``dv/unit`` and have their own descriptions.
+
+Running the tests
+-----------------
+
+You run the top-level suite with pytest from the repository root:
+
+.. code-block:: sh
+
+   python3 -m pytest -v dv/top/test_top.py
+   python3 -m pytest -v dv/top/test_top.py -k kill_sweep
+
+``dv/top/test_top.py`` builds ``ptr_top`` from ``rtl/ptr.f`` with the bound
+checkers of ``dv/sva`` through ``dv/common/runner.py``, once per size, and
+runs one cocotb test per pytest item. The two builds are placed in
+``build/ver/top_max`` (1,024 sessions, 16,384 instruments, 32,768 orders,
+the default) and ``build/ver/top_min`` (64, 1,024 and 4,096). The sizes are
+passed to the test as plusargs, so the model always knows the build it runs
+against. Assertions are on and the model starts from random register and
+memory contents. Every test uses a fixed seed.
+
+Each cocotb test logs its progress, then one line per reset epoch with the
+frame counts, the minimum and maximum latency, and the outcome count for
+every reject reason. Mismatches are logged as they are found during the
+replay and the test fails with the first of them.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Job
+   * - Clock and reset
+     - ``dv/top/harness.py``
+     - 2.56 ns clock, synchronous reset released on a falling edge
+   * - Order and feedback drivers
+     - ``dv/top/harness.py``
+     - cocotbext-axi ``AxiStreamSource`` on ``s_ord`` and ``s_fb``
+   * - Output sinks
+     - ``dv/top/harness.py``
+     - cocotbext-axi ``AxiStreamSink`` on ``m_exch`` and ``m_client``, with
+       pause generators for backpressure
+   * - Host
+     - ``dv/top/harness.py``
+     - cocotbext-apb ``ApbMaster``, table window commands, bank swap,
+       configuration loading
+   * - Port monitor
+     - ``dv/top/harness.py``
+     - One coroutine that samples every port at every rising edge and keeps
+       the cycle counter
+   * - Watchdog
+     - ``dv/top/harness.py``
+     - Fails the test after a fixed number of cycles
+   * - Client
+     - ``dv/top/traffic.py``
+     - Builds requests with the sequence numbers the gate expects, and random
+       request mixes
+   * - Exchange
+     - ``dv/top/traffic.py``
+     - Answers the requests seen on ``m_exch`` with acks, fills, cancel-acks
+       and exchange rejects, keeping its own book
+   * - Messages
+     - ``dv/model/messages.py``
+     - Field layout, type and reason codes, register map, reject and
+       generated-cancel layouts
+   * - Model
+     - ``dv/model/ptr_model.py``
+     - Reference banks, sequence numbers, kill and reject-new state, throttle,
+       exposure, positions, order table, feedback, host commands
+   * - Scoreboard
+     - ``dv/model/scoreboard.py``
+     - Replays each epoch through the model in cycle order and checks every
+       outcome and register read
+
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+The monitor counts cycle 0 as the first cycle after reset, the cycle in which
+``rst_n`` is first sampled high. A transfer is counted in the cycle that ends
+with the rising edge at which ``tvalid`` and ``tready`` (or ``psel``,
+``penable`` and ``pready``) are sampled high. With this numbering every
+``s_ord`` first beat must fall on an even cycle, and the scoreboard checks
+that. The scoreboard also compares ``CYCLE_LO`` with the monitor count to
+within four cycles.
+
+Stimulus timing
+~~~~~~~~~~~~~~~
+
+A frame queued on an idle source in the time step of the rising edge that
+ends cycle ``t - 2`` is offered from cycle ``t``. The sweeps use this to place
+frames, and start APB writes two cycles ahead of the cycle they aim at. The
+model never uses the intended cycles. It uses the cycles the monitor measured
+(``c0`` of each frame, the last beat of each feedback frame, the completion
+cycle ``w`` of each APB write), and each sweep reports the offsets it
+actually reached.
+
+Model
+-----
+
+The model follows the interface specification section by section. It takes
+each frame at its measured ``c0`` and each feedback frame at its measured
+last beat ``fL``, and processes events in cycle order:
+
+#. An inbound frame is admitted at ``c0``. The model runs the length, type,
+   version, framing, field, session and sequence checks, advances the
+   expected ``s_ord`` number when they pass, and notes that the frame reaches
+   the tables.
+#. A feedback frame is applied at the first even cycle after ``fL`` that is
+   not the ``c12`` of a frame that reaches the tables. The fill increase and
+   the order-table change both happen at that cycle.
+#. An inbound frame is decided at its ``c12``, against the order table and
+   exposure as changed by every earlier frame and every feedback applied
+   before that cycle. Kill state is taken from every kill write with
+   ``w ≤ c0 + 14``, and the reference bank from the last swap with
+   ``w + 1 ≤ c0``.
+#. Host table commands act at the cycle their ``TBL_CMD`` write completes.
+
+Where the specification allows either outcome, the model computes every
+outcome that the allowed orderings give, accepts the one the design chose,
+and logs that it did. This happens for these cases:
+
+* a release from feedback with ``fL − 2 < c0 < fL + 14``, seen or not by the
+  credit and position checks;
+* reject-new set by a fault, from the cycle before the detecting event to 16
+  cycles after it, and cleared by a recovery command, from its write to the
+  read that shows the command done;
+* a kill set by a mass cancel, within three cycles of the ``MC_CMD`` write;
+* the length and version bytes of generated cancels and cancel notices, which
+  may be zero (as the layout says of every other byte) or 64 and 1, provided
+  one reading is used throughout;
+* a position entry whose quantities are all zero, which may read as not found
+  or as an entry of zeros.
+
+The ``m_exch`` and ``m_client`` sequence numbers are stamped in the order the
+frames are seen on each stream, because generated cancels may fall between
+forwards in either order.
+
+A frame with a ``tvalid`` gap is re-admitted inside the gate at a cycle that
+the ports do not show. The model takes the first even cycle after its last
+beat, at least eight cycles after the previous admission, and accepts an
+outcome up to 16 cycles later than that cycle plus 24.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - One outcome
+     - Every ``s_ord`` frame has exactly one outcome. An outcome with no
+       frame, or a frame with none, fails. After a reset, only frames whose
+       outcome was due within 48 cycles of the reset may be missing
+   * - Stream and bytes
+     - A forward equals the frame with bytes 8 to 11 replaced by the
+       session's next ``m_exch`` number. A reject carries the reason the model
+       predicts and the reject layout, with the next ``m_client`` number, or 0
+       for a session at or above ``NUM_SESSIONS``
+   * - Order
+     - Outcomes on each stream appear in ``c0`` order
+   * - Latency
+     - The first beat never leaves before ``c24``. It leaves at exactly
+       ``c24`` when the stream's ``tready`` was high from ``c0``. When
+       ``tready`` was high from the cycle the beat could first have left (the
+       later of ``c24`` and the cycle after the previous frame's last beat),
+       it leaves in that cycle. Beats follow in consecutive cycles while
+       ``tready`` is high
+   * - Beats
+     - Eight beats per output frame, ``tkeep`` 0xFF, ``tlast`` on beat 7 only,
+       no change of a stalled beat, no drop of ``tvalid`` before the beat is
+       taken
+   * - Admission
+     - ``s_ord`` and ``s_fb`` first beats on even cycles, ``s_ord`` first
+       beats at least 8 cycles apart
+   * - Reset
+     - No input handshake and no output ``tvalid`` from the second cycle of
+       reset on
+   * - Registers
+     - Every APB read is compared with the model: identity and size
+       registers, ``STATUS`` bits 0, 1, 3 and 4, ``CONTROL``,
+       ``IRQ_ENABLE``, ``AGE_TIMEOUT``, ``CYCLE_LO``, the table window,
+       ``RECOVER_STATUS``, kill words, ``REJECT_NEW`` words where the state is
+       settled, counters and ``ERRLOG_STATUS`` when no traffic is in flight,
+       and zero for every unmapped address
+   * - Tables
+     - At the end of each test the testbench reads the counters, the
+       exposure entry of every account in use, the position entry of every
+       account and instrument touched by a forward or a fill, and the four
+       sequence numbers and throttle state of every session in use. Each word
+       must equal the model exactly
+   * - Mass cancel
+     - Each generated cancel names an open order of the scope with no
+       request pending, at most one per order, each with its cancel notice.
+       When ``MC_STATUS`` shows done, no order of the scope is left open
+   * - Watchdog
+     - A test that runs past its cycle budget fails on the watchdog
+
+Tests
+-----
+
+The table lists each test with the build it runs on and what it covers. The
+last column names the design-review concern that the test is there to catch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Stimulus and coverage
+     - Review concern
+   * - ``smoke``
+     - max
+     - Identity and size registers, init done, one new order forwarded at
+       exactly ``c24``
+     -
+   * - ``line_rate_random``
+     - min
+     - 300 random requests at one frame every 8 cycles with both outputs
+       ready (every admission gap must be 8), then 300 more with random
+       backpressure on both outputs. New, cancel and replace, with bad
+       fields, disabled session, throttle, account and session kill,
+       restricted and disabled instruments, collar, size, notional and credit
+       rejects
+     -
+   * - ``backpressure_release``
+     - min
+     - Both outputs held for 3,000 cycles under offered load, ``m_client``
+       released, then ``m_exch``, then 200 more requests. Every frame admitted
+       after the release must leave at ``c24``
+     - A message admitted at the first free slot after long backpressure
+       leaving late
+   * - ``tvalid_gap``
+     - min
+     - 40 frames, five of them with ``tvalid`` dropped for 1, 2, 5, 9 and 20
+       cycles inside the frame. The gapped frames are decided on their own
+       fields and every other frame keeps ``c24``
+     -
+   * - ``reset_mid_traffic``
+     - min
+     - Reset while frames are in flight on both outputs, a frame offered and
+       an APB write started in the first cycle after reset, then a new
+       configuration and 150 more requests
+     -
+   * - ``malformed_frames``
+     - min
+     - Bad length, type (including a feedback type), version, ``tkeep`` hole,
+       short frames of 1 and 5 beats, a long frame of 10 beats, side, price
+       and quantity faults, disabled session, session at ``NUM_SESSIONS`` and
+       0xFFFF, sequence ahead and behind, and five frames with two faults for
+       the reason order. Each bad frame is followed by a good one on the
+       expected number, which must be forwarded
+     -
+   * - ``kill_sweep``
+     - min
+     - Session, account and global kill written at every offset from 5 cycles
+       before ``c0`` to 22 after it. Covers the ``c15`` boundary (write minus
+       ``c0`` of 14 and 15) and writes while the frame is arriving
+     -
+   * - ``swap_sweep``
+     - min
+     - 15 bursts of four orders with a bank swap moved across the burst. The
+       two banks differ in the instrument band and the account notional limit,
+       so a frame that mixed banks would get a reason that neither bank gives.
+       Covers the ``c1`` boundary (``c0`` minus write of 0 and 1)
+     -
+   * - ``size_limits``
+     - min and max
+     - Size registers, the last session, account and instrument, the first
+       index past each, kill words of the last session and past it. On the
+       minimum build, the order table is filled to ``NUM_ORDERS`` with
+       sequential IDs and the next order must be refused as table full
+     - Order table overflow before ``NUM_ORDERS`` (sequential IDs only)
+   * - ``feedback_full_rate``
+     - min
+     - 500 random requests with the exchange answering every request on
+       ``s_fb`` (acks, partial and full fills at and better than the limit
+       price, cancel-acks, exchange rejects of new orders, cancels and
+       replaces), light backpressure on both outputs. At least a third of the
+       feedback frames must follow the previous one by 8 cycles. Exposure and
+       position entries must equal the model exactly
+     -
+   * - ``fill_order_sweep``
+     - min
+     - On 25 accounts, a resting sell of 1,000 at 100 and a credit limit of
+       1,000,000. A fill of 1,000 at 110 and a new sell of 895,000 notional
+       with the fill's first beat from 24 cycles before to 24 cycles after
+       the order's ``c0``. Whether the order is accepted follows the fill
+       increase rule
+     - A fill at a better price applied after an order's credit check
+   * - ``duplicate_in_pipeline``
+     - min
+     - Same client order ID twice and three times back to back, the same ID
+       on another session, an ID reused after a rejected order, and an ID
+       reused while the exchange rejects its first use at 13 offsets
+     -
+   * - ``replace_vs_executed``
+     - min
+     - Replace totals below, equal to and above the executed quantity, fills
+       before and during the pending replace that leave the order open,
+       exactly complete it and overshoot the new total, and a full fill
+       during a pending replace answered by an exchange reject
+     - Open exposure going negative after a replace below the filled
+       quantity
+   * - ``cancel_replace_race``
+     - min
+     - A cancel, and separately a replace, racing a full fill at 13 offsets.
+       A forwarded request is answered by an exchange reject. No fault may be
+       raised and exposure must be exact
+     - A fill or reject deleting an order that still has a request pending
+   * - ``exchange_reject_new``
+     - min
+     - Exchange reject of a new order and reuse of its ID, an unmatched
+       exchange reject (account fault), recovery refused without a restore and
+       granted after a snapshot and restore, a malformed feedback frame
+       (global fault) and the global recovery
+     - Global reject-new that could not be left
+
+Cover points
+~~~~~~~~~~~~
+
+These are asserted by the tests or read from their logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - Every reason code from bad length to request pending, and forwards of
+       new, cancel and replace
+     - ``line_rate_random``, ``malformed_frames``, outcome line of each epoch
+   * - Admission every 8 cycles with outputs ready
+     - ``line_rate_random`` (asserted)
+   * - Kill write minus ``c0`` of 14 and 15, and 0 to 7, for each kill kind
+     - ``kill_sweep`` (asserted)
+   * - ``c0`` minus swap write of 0 and 1
+     - ``swap_sweep`` (asserted)
+   * - Fill first beat minus order ``c0`` at every even offset from -24 to 24
+     - ``fill_order_sweep`` (asserted)
+   * - Gapped frames of every planned length
+     - ``tvalid_gap`` (asserted)
+   * - ``s_fb`` at full rate for at least a third of the feedback
+     - ``feedback_full_rate`` (asserted)
+   * - Frames lost in flight at reset
+     - ``reset_mid_traffic``, epoch 0 line
+   * - Outcomes where either result was allowed
+     - outcome line of each epoch
+
+Not yet covered
+---------------
+
+The following are not exercised by the top-level tests:
+
+* single- and double-bit errors written into the table RAMs, the table error
+  reason, poison and its restore, and the error log contents (the model does
+  not track ECC and expects both ECC counters to read zero);
+* the scrubber and its period, and host shadow writes racing it;
+* the age timeout (the model fails a test that sets ``AGE_TIMEOUT``);
+* mass cancel, and generated cancels taking admission slots under full load
+  (the model and scoreboard check generated frames, but no test starts one);
+* snapshot and restore with feedback at full rate between them;
+* filling the order table with random keys, churn at full load, and the
+  position table near its occupancy;
+* the order-table fill on the maximum build (32,768 orders would take about
+  260,000 cycles);
+* order-table reads and invalidate, whose data slots the model cannot
+  predict;
+* ``IRQ_STATUS``, ``irq``, ``CYCLE_HI``, the error log entries and
+  ``ERRLOG_POP``;
+* session reset and host writes to live tables while traffic is in flight
+  (the model treats them as taking effect at their write cycle);
+* a swap while messages are in flight on the maximum build.
+
+Known failures
+--------------
+
+Tests that fail against the current RTL stay in the suite as expected
+failures, each with a one-line reason in ``dv/top/test_top.py``.
