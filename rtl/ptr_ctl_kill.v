@@ -93,7 +93,10 @@ module ptr_ctl_kill #(
   // A disabled instrument entry and a lost free slot already fail closed on
   // their own, so they set no reject-new bit.
   function log_only;
+    // Only the cause and table fields are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
     input [`PTR_FAULT_W-1:0] event_bus;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       log_only = event_bus[`PTR_FAULT_CAUSE] == `PTR_CAUSE_ECC_SINGLE ||
           event_bus[`PTR_FAULT_CAUSE] == `PTR_CAUSE_SLOT_LOST ||
