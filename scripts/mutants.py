@@ -13,8 +13,10 @@ is reported as such and counts as neither.
 
 import argparse
 import csv
+import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -45,9 +47,10 @@ OPERATORS = [
     ("inv-drop", r"~(?=[A-Za-z_(])", ""),
 ]
 
-CONTROL = re.compile(
-    r"valid|ready|state|phase|busy|pend|accept|commit|kill|reject|full|empty"
-    r"|count|_ptr|\bif\b|\bcase\b|_en\b|\bwe\b|done|start|last|first|admit|slot"
+# A line that moves table or message data is a data line; any other is control
+DATA = re.compile(
+    r"data|price|quantity|qty|notional|value|_sum|total|executed|difference"
+    r"|address|_index|_word|code|_seq|stamp|product|threshold|delta"
 )
 SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|parameter|localparam|module|endmodule|\.|\)|assert|cover)")
 
@@ -72,7 +75,7 @@ def candidates():
                 continue
             if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
                 continue
-            kind = "control" if CONTROL.search(text) else "data"
+            kind = "data" if DATA.search(text) else "control"
             yield unit, kind, path.relative_to(ROOT).as_posix(), text
 
 
@@ -80,7 +83,8 @@ def shuf(lines, count, seed):
     """Draw count lines with shuf and a fixed random source."""
     source = ROOT / "build" / "mutants" / f"random-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((seed * 4099).to_bytes(4, "little") * 65536)
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest() for block in range(32768))
+    source.write_bytes(stream)
     result = subprocess.run(
         ["shuf", "-n", str(count), f"--random-source={source}"],
         input="\n".join(lines) + "\n",
@@ -151,7 +155,7 @@ def default_test(unit):
     """Name the test that is expected to catch a fault in this unit."""
     if unit in ("exp", "ord"):
         return f"dv/unit/{unit}/test_{unit}.py"
-    return "dv/top/test_top.py::test_smoke"
+    return "dv/top/test_top.py -k min"
 
 
 def run(args):
@@ -202,7 +206,7 @@ def run_one(row):
         return "no-build"
     print(f"mutant {row['id']}: {row['unit']} {row['file']} running {row['test']}", flush=True)
     test = subprocess.run(
-        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
+        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + shlex.split(row["test"]),
         cwd=ROOT,
         env=env,
         capture_output=True,
