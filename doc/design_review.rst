@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by working concrete cases
+through it, with only the requirements and the plan at hand. The Murphi
+models of ``formal/murphi`` then checked the order protocol and the table
+pipeline, and two more faults came out of them. The table lists every
+case that held against the plan, what was changed, and the test or run that
+covers it now. "Not covered yet" means the fix is in the specification or
+the RTL but no committed test exercises the case; the known-issues list in
+the README repeats each of those.
+
+Top-level tests are named by their pytest id in ``dv/top/test_top.py``, unit
+tests by their cocotb name in ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Every order is accepted and ``m_exch`` is busy every cycle. A
+       generated cancel committed between two forwards pushes every later
+       forward to ``c32`` and beyond. After backpressure fills the payload
+       buffer, the next order leaves at ``c56`` with ``tready`` high.
+     - High
+     - Admission claims the ``c24`` window on both streams and waits until
+       both will be free. Generated cancels take admission slots and
+       alternate with input frames.
+     - ``backpressure_release[min]`` (c24 on every message after long
+       backpressure). The mass cancel under full accepted load is not
+       covered yet.
+   * - A sell order resting at 100 is filled 1,000 at 110. An order arriving
+       one cycle after the fill is checked before the fill is applied and is
+       accepted, and the account ends over its credit limit. An unapplied
+       release is conservative, but an unapplied fill at a better price is
+       not.
+     - High
+     - A fill's increase is applied early, from the message fields and the
+       session's account. The order's check comes after every increase of a
+       fill whose first beat is at most two cycles after the order's.
+     - ``fill_order_sweep[min]`` (offsets −24 to +24 cycles near the credit
+       limit)
+   * - A double-bit error in an exposure word is read by a fill, which writes
+       it back. An order forwarded from the fill's result sees a good value
+       and passes its credit check on corrupt data.
+     - High
+     - A poison bit travels with every value in the pipeline and in the
+       forwarding registers; only a restore clears it.
+     - ``exp_poison_exposure``, ``exp_poison_position``;
+       ``table_pipeline.m``. Not covered yet at the top level.
+   * - A global mass cancel meets a bucket of four matching orders while the
+       exchange stream has room for one cancel. Three orders are marked
+       pending cancel and never sent, and the command completes with orders
+       live.
+     - High
+     - Generated cancels have their own queue. The walker marks matches only
+       when the queue has room for a whole visit and otherwise leaves them
+       for its next pass; completion needs a pass with nothing left.
+     - ord unit test of mass cancel with ``gc_room`` held at 0. Not covered
+       yet at the top level.
+   * - An account in reject-new is read by the host, 40,000 fills arrive, and
+       the restore writes the old value back, losing them.
+     - High
+     - A snapshot starts a delta tracker on its entry, and a restore writes
+       the host's value plus the tracked deltas in one op.
+     - ``exp_poison_exposure`` and ``exp_poison_position`` (snapshot,
+       traffic, restore). Not covered yet at the top level.
+   * - Buy 200 at 10, fill 60, replace to 100, a fill of 50 in flight, then
+       the replace-ack: the old rule left open exposure at −100.
+     - High
+     - A replace-ack releases the old remainder and the new price times the
+       smaller of executed and the new total, and deletes the order when
+       executed has reached the new total.
+     - ``replace_vs_executed[min]``; ``order_protocol.m``
+   * - A client cancels an order that the exchange has just filled in full.
+       The fill deletes the order, so the exchange's reject of the cancel
+       matches nothing and the account goes into reject-new.
+     - High
+     - A fill or reject that would delete an order with a request pending
+       closes it instead, until that request is answered.
+     - ``cancel_replace_race[min]``, ``exchange_reject_new[min]``;
+       ``order_protocol.m``
+   * - An ack timeout expires one cycle after the walker passed the order's
+       bucket; the walker finds it 65,535 cycles later.
+     - High
+     - An age queue in request order whose head is compared every cycle;
+       answered requests are marked by their feedback op.
+     - ord unit age tests (expiry fault 3 cycles after the timeout). Not
+       covered yet at the top level.
+   * - ``m_client_tready`` is held low for 2^20 cycles and the walker, waiting
+       for egress room, stops scrubbing while feedback keeps writing.
+     - Medium
+     - Scrub never waits for the egress; only mass-cancel marking is
+       deferred.
+     - Not covered yet.
+   * - One hash over 8,192 buckets of four ways rejects about 20 percent of
+       orders at the rated load, the first near 3,700 open orders.
+     - High
+     - Keys split from data: four key banks with their own hashes and 4-way
+       buckets, least-loaded insertion, data slots from a free list.
+       Positions use two banks and the less loaded set.
+     - ord unit occupancy test (no table-full reject at ``NUM_ORDERS`` open
+       orders with random and with sequential keys, with churn);
+       ``exp_position_full``
+   * - Global reject-new set by an error with no known owner can never be
+       left, because only an account restore cleared reject-new.
+     - Medium
+     - A recovery command of global scope clears it.
+     - Not covered yet.
+   * - The ref scrubber reads a shadow entry, the host writes it, and the
+       scrubber's corrected write-back restores the old value, which a swap
+       then makes live.
+     - Medium
+     - Every write to every table goes through that table's one ordered
+       path, and a scrub write-back to an entry with a host write in flight
+       is dropped.
+     - Not covered yet by a committed test.
+   * - ``tvalid`` drops for 20 cycles after beat 1 of an order. The checks
+       run on stale price and quantity, and the output window opens with no
+       payload.
+     - High
+     - A frame whose beats 1 to 7 do not arrive on time abandons its slot
+       before any table changes and is replayed from a frame buffer as a new
+       slot.
+     - ``tvalid_gap[min]``
+   * - The host restores an account's exposure entry, which cleared
+       reject-new, and an order is accepted before the position entry is
+       restored.
+     - High
+     - Restores no longer clear reject-new. A recovery command arms, and a
+       later clear is refused unless a restore of the account completed and
+       no new fault came since the arm.
+     - Not covered yet.
+   * - The host lowers a limit by writing the shadow bank and swapping, then
+       changes another entry in the new shadow and swaps again, which brings
+       the old limit back.
+     - High
+     - After each swap the new active bank is copied into the shadow bank,
+       and the swap completes only when the copy is done.
+     - Not covered yet by a committed test.
+   * - A mass cancel meets an order with a replace in flight. Skipping it
+       leaves the replaced order live; cancelling it puts two answers on an
+       entry that tracks one.
+     - High
+     - An order with a request pending is left for a later pass and
+       cancelled once answered. The command completes only when no order of
+       its scope is open.
+     - ord unit mass-cancel tests with pending orders; ``order_protocol.m``
+   * - Order 11 of a session is rejected, so ``m_exch`` carries 10 and 12 and
+       the exchange engine sees a gap; a generated cancel has no number of its
+       own.
+     - High
+     - Per-session next-number tables for each output stream, stamped as
+       messages are committed.
+     - Every top-level test: the model predicts bytes 8 to 11 of every output
+       message (``line_rate_random[min]``)
+   * - A snapshot is taken of position way W, W is freed and reused by
+       another account, and the restore writes the first account's value over
+       the second's.
+     - High
+     - A tracked way is never freed, position snapshots and restores are
+       addressed by instrument and account, and the restore checks the key.
+     - ``exp_host_ops``
+   * - The exchange cancels an order on its own while the gate's cancel is in
+       flight. The gate takes the cancel-ack as the answer to its cancel and
+       deletes the order, and the exchange's later reject of the cancel
+       matches nothing.
+     - High
+     - The cancel-ack's kind byte tells the exchange's own cancel (0) from
+       the answer to a cancel request (2); an unsolicited cancel of an order
+       with a request pending closes it.
+     - ``order_protocol.m``. Not covered yet in simulation.
+   * - An op merges with the results of ops still in the pipeline only. The
+       op issued four cycles earlier has already written its result after the
+       younger op's read and is missed.
+     - High
+     - Each op's result is kept in a forwarding register for two cycles
+       after its write.
+     - ``table_pipeline.m``; ``exp_forwarding_distances``
