@@ -399,3 +399,51 @@ are read and written in one access across parallel macros.
      - ptr_ord
      - 32,768 and 16,384
      - 1
+
+Backdoor paths
+--------------
+
+Tests plant ECC errors by flipping bits of stored code words. Every table is
+a ``ptr_ram``, and word ``A`` of a ``ptr_ram`` built from macros is word
+``A % 2048`` of ``<ram>.g_macro.g_row[A / 2048].g_col[C].u_macro.mem``,
+where column ``C`` holds bits ``39C + 38`` to ``39C`` of the RAM word (the
+``C``-th 39-bit code word of a multi-word entry). A ``ptr_ram`` of at most
+4,096 bits keeps word ``A`` in ``<ram>.g_flop.mem[A]``. Bits 31:0 of a code
+word are the data and bits 38:32 the check bits. The RAMs under ``ptr_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - ``ptr_ram`` instance
+     - Index and columns
+   * - Session, instrument, account
+     - ``u_ref.u_session``, ``u_ref.u_instrument``, ``u_ref.u_account``,
+       then ``.g_bank[b].g_row[i / 2048].u_ram``
+     - Entry ``i % 2048`` of bank ``b``; one column per data word
+   * - Inbound sequence
+     - ``u_ingress.u_seq.u_ram``
+     - Session; the stored word is the expected number minus one
+   * - Throttle
+     - ``u_chk.u_throttle.u_ram``
+     - Session; two columns, ``TAT`` low and high
+   * - Exposure
+     - ``u_exp.u_exposure.u_ram``
+     - Account; eight columns in the order of the table window
+   * - Position
+     - ``u_exp.u_position.g_bank[b].u_ram``
+     - Set; column ``7 × way + word``
+   * - Order data
+     - ``u_ord.u_pipe.u_ram``
+     - Data slot; one column per word
+   * - Order key, free-slot list, age queue
+     - ``u_ord.u_keys.g_bank[b].u_ram``, ``u_ord.u_free.u_ram``,
+       ``u_ord.u_age.u_ram``
+     - Bucket (columns ``2 × way + word``), list position, queue position
+   * - Feedback sequence
+     - ``u_fb.u_sequence.u_table``
+     - Session; the stored word is the expected number minus one
+   * - Exchange and client sequence
+     - ``u_egress.u_seq.g_table[s].u_ram``, ``s`` 0 for ``m_exch`` and 1 for
+       ``m_client``
+     - Session
