@@ -25,17 +25,20 @@ You run the top-level suite with pytest from the repository root:
 
 ``dv/top/test_top.py`` builds ``ptr_top`` from ``rtl/ptr.f`` with the bound
 checkers of ``dv/sva`` through ``dv/common/runner.py``, once per size, and
-runs one cocotb test per pytest item. The two builds are placed in
-``build/ver/top_max`` (1,024 sessions, 16,384 instruments, 32,768 orders,
-the default) and ``build/ver/top_min`` (64, 1,024 and 4,096). The sizes are
-passed to the test as plusargs, so the model always knows the build it runs
-against. Assertions are on and the model starts from random register and
-memory contents. Every test uses a fixed seed.
+runs one cocotb test per pytest item. Each build has its own directory under
+``build/``: the maximum sizes (1,024 sessions, 16,384 instruments, 32,768
+orders, the default) and the minimum sizes (64, 1,024 and 4,096). The sizes
+are passed to the test as plusargs, so the model always knows the build it
+runs against. Assertions are on and the design starts from random register
+and memory contents. Every test uses a fixed seed.
 
 Each cocotb test logs its progress, then one line per reset epoch with the
 frame counts, the minimum and maximum latency, and the outcome count for
-every reject reason. Mismatches are logged as they are found during the
-replay and the test fails with the first of them.
+every reject reason. Mismatches are logged in cycle order after the replay,
+and the test fails with the earliest of them.
+
+From clean builds the suite takes about two and a half minutes on an
+eight-core machine, and about 80 seconds when both builds are up to date.
 
 Testbench
 ---------
@@ -273,6 +276,15 @@ last column names the design-review concern that the test is there to catch.
        before ``c0`` to 22 after it. Covers the ``c15`` boundary (write minus
        ``c0`` of 14 and 15) and writes while the frame is arriving
      -
+   * - ``mass_cancel_load``
+     - min
+     - 40 acknowledged orders on one account, a mass cancel of that account,
+       then line-rate new orders on two other accounts while its generated
+       cancels leave, with ``m_exch`` stalled for 400 cycles in the middle.
+       Every generated cancel has its notice, no order gets two, and every
+       line-rate forward leaves at ``c24`` when the stream was ready
+     - A generated cancel between two forwards making every later forward
+       late, and cancels lost when the egress is full
    * - ``swap_sweep``
      - min
      - 15 bursts of four orders with a bank swap moved across the burst. The
@@ -304,6 +316,12 @@ last column names the design-review concern that the test is there to catch.
        the order's ``c0``. Whether the order is accepted follows the fill
        increase rule
      - A fill at a better price applied after an order's credit check
+   * - ``order_lifecycle``
+     - min
+     - New, ack, partial fill, cancel and cancel-ack. New, ack, replace,
+       replace ack and fills to completion at two prices. Cancel-ack of an
+       order with a replace pending. No fault may be raised
+     -
    * - ``duplicate_in_pipeline``
      - min
      - Same client order ID twice and three times back to back, the same ID
@@ -320,17 +338,19 @@ last column names the design-review concern that the test is there to catch.
        quantity
    * - ``cancel_replace_race``
      - min
-     - A cancel, and separately a replace, racing a full fill at 13 offsets.
-       A forwarded request is answered by an exchange reject. No fault may be
-       raised and exposure must be exact
+     - A cancel, and separately a replace, racing a full fill at 13 offsets,
+       each trial on its own account. A forwarded request is answered by an
+       exchange reject. No fault may be raised and exposure must be exact
      - A fill or reject deleting an order that still has a request pending
    * - ``exchange_reject_new``
      - min
      - Exchange reject of a new order and reuse of its ID, an unmatched
        exchange reject (account fault), recovery refused without a restore and
        granted after a snapshot and restore, a malformed feedback frame
-       (global fault) and the global recovery
-     - Global reject-new that could not be left
+       (global fault) and the global recovery, an overfill, and a feedback
+       sequence gap whose frame still applies
+     - Global reject-new that could not be left, and a reject deleting an
+       order with a request pending
 
 Cover points
 ~~~~~~~~~~~~
@@ -357,6 +377,8 @@ These are asserted by the tests or read from their logs.
      - ``tvalid_gap`` (asserted)
    * - ``s_fb`` at full rate for at least a third of the feedback
      - ``feedback_full_rate`` (asserted)
+   * - Generated cancels leaving between line-rate forwards
+     - ``mass_cancel_load`` (asserted)
    * - Frames lost in flight at reset
      - ``reset_mid_traffic``, epoch 0 line
    * - Outcomes where either result was allowed
@@ -372,9 +394,11 @@ The following are not exercised by the top-level tests:
   not track ECC and expects both ECC counters to read zero);
 * the scrubber and its period, and host shadow writes racing it;
 * the age timeout (the model fails a test that sets ``AGE_TIMEOUT``);
-* mass cancel, and generated cancels taking admission slots under full load
-  (the model and scoreboard check generated frames, but no test starts one);
-* snapshot and restore with feedback at full rate between them;
+* mass cancel with four matching orders in one bucket (bucket placement is
+  not visible at the ports), of session and global scope, and of orders with
+  a request pending;
+* snapshot and restore with feedback at full rate between them (the recovery
+  in ``exchange_reject_new`` restores an entry that did not change);
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy;
 * the order-table fill on the maximum build (32,768 orders would take about
@@ -392,3 +416,21 @@ Known failures
 
 Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in ``dv/top/test_top.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``order_lifecycle``, ``feedback_full_rate``
+     - A cancel-ack with byte 21 (kind) zero is treated as unmatched. The
+       account goes into reject-new, the order stays in the table and its
+       open notional is not released. The layout uses kind only for acks and
+       exchange rejects, so a cancel-ack must match on session and client
+       order ID alone. With a nonzero kind byte both tests get further, and
+       ``order_lifecycle`` then shows that a cancel-ack of an order with a
+       replace pending does not release the new price times the new total
+   * - ``cancel_replace_race``, ``duplicate_in_pipeline``
+     - Feedback that deletes an order is seen by a later cancel, replace or
+       reused ID only when its first beat is at or before the request's
+       ``c0``. The feedback-match rule makes it visible up to ``c0 + 2``
