@@ -461,7 +461,8 @@ module ptr_ord_pipe #(
       `PTR_MK_ACK_REPLACE, `PTR_MK_REJ_REPLACE:
       match_allowed = (check_pending == `PTR_PEND_REPLACE);
       `PTR_MK_REJ_CANCEL: match_allowed = (check_pending == `PTR_PEND_CANCEL);
-      `PTR_MK_FILL, `PTR_MK_CANCEL_ACK: match_allowed = 1'b1;
+      `PTR_MK_CANCEL_ACK: match_allowed = (check_pending == `PTR_PEND_CANCEL);
+      `PTR_MK_FILL, `PTR_MK_CANCEL_UNSOL: match_allowed = 1'b1;
       default: match_allowed = 1'b0;
     endcase
   end

@@ -148,7 +148,8 @@ module ptr_ord_update #(
       OP_MATCH: begin
         if (applied) begin
           write = 1'b1;
-          mark_age = (match_kind != `PTR_MK_FILL) && (pending != `PTR_PEND_NONE) && age_valid;
+          mark_age = (match_kind != `PTR_MK_FILL) && (match_kind != `PTR_MK_CANCEL_UNSOL) &&
+              (pending != `PTR_PEND_NONE) && age_valid;
           case (match_kind)
             `PTR_MK_ACK_NEW, `PTR_MK_REJ_CANCEL: begin
               next_entry[W_STATE*WORD_W+PENDING_LSB+:`PTR_PEND_W] = `PTR_PEND_NONE;
@@ -180,6 +181,17 @@ module ptr_ord_update #(
                 end else begin
                   next_entry[W_STATE*WORD_W+CLOSED_BIT] = 1'b1;
                 end
+              end
+            end
+            // Close the order instead of deleting it while a request is
+            // pending, because the exchange still answers that request. The
+            // request stays in the age queue until then.
+            `PTR_MK_CANCEL_UNSOL: begin
+              if (pending == `PTR_PEND_NONE) begin
+                delete = 1'b1;
+              end else begin
+                next_entry[W_STATE*WORD_W+CLOSED_BIT] = 1'b1;
+                next_entry[W_TOTAL*WORD_W+:WORD_W] = executed;
               end
             end
             default: begin
