@@ -1,0 +1,19 @@
+dv/sva/ptr_axis_checker.sv
+dv/sva/ptr_apb_checker.sv
+dv/sva/ptr_fifo_checker.sv
+dv/sva/ptr_skid_checker.sv
+dv/sva/ptr_io_checker.sv
+dv/sva/ptr_ref_checker.sv
+dv/sva/ptr_chk_checker.sv
+dv/sva/ptr_exp_checker.sv
+dv/sva/ptr_ord_checker.sv
+dv/sva/ptr_fb_checker.sv
+dv/sva/ptr_ctl_checker.sv
+dv/sva/bind_prim.sv
+dv/sva/bind_io.sv
+dv/sva/bind_ref.sv
+dv/sva/bind_chk.sv
+dv/sva/bind_exp.sv
+dv/sva/bind_ord.sv
+dv/sva/bind_fb.sv
+dv/sva/bind_ctl.sv
