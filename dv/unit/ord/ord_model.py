@@ -5,7 +5,7 @@ from dataclasses import dataclass, replace
 # Order-op kinds, table check results, match kinds and pending requests
 OPK_NEW, OPK_CANCEL, OPK_REPLACE = 1, 2, 3
 OST_OK, OST_DUPLICATE, OST_UNKNOWN, OST_PENDING, OST_MISMATCH, OST_TOO_SMALL, OST_FULL = range(7)
-MK_ACK_NEW, MK_ACK_REPLACE, MK_FILL, MK_CANCEL_ACK, MK_REJ_NEW, MK_REJ_CANCEL, MK_REJ_REPLACE = range(7)
+MK_ACK_NEW, MK_ACK_REPLACE, MK_FILL, MK_CANCEL_ACK, MK_REJ_NEW, MK_REJ_CANCEL, MK_REJ_REPLACE, MK_CANCEL_UNSOL = range(8)
 PEND_NONE, PEND_NEW, PEND_CANCEL, PEND_REPLACE = range(4)
 
 MATCH_NAMES = {
@@ -16,6 +16,7 @@ MATCH_NAMES = {
     MK_REJ_NEW: "reject new",
     MK_REJ_CANCEL: "reject cancel",
     MK_REJ_REPLACE: "reject replace",
+    MK_CANCEL_UNSOL: "unsolicited cancel",
 }
 
 QTY_MAX = (1 << 32) - 1
@@ -259,7 +260,8 @@ class OrderModel:
             MK_REJ_REPLACE: entry.pending == PEND_REPLACE,
             MK_REJ_CANCEL: entry.pending == PEND_CANCEL,
             MK_FILL: True,
-            MK_CANCEL_ACK: True,
+            MK_CANCEL_ACK: entry.pending == PEND_CANCEL,
+            MK_CANCEL_UNSOL: True,
         }[kind]
         if not needs:
             return True, False, before
@@ -284,6 +286,13 @@ class OrderModel:
                     delete = True
                 else:
                     entry.closed = True
+        elif kind == MK_CANCEL_UNSOL:
+            # Keep the key for the answer to a pending request
+            if entry.pending == PEND_NONE:
+                delete = True
+            else:
+                entry.closed = True
+                entry.total = entry.executed
         else:
             delete = True
         if delete:

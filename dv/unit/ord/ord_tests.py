@@ -31,6 +31,7 @@ from ord_model import (
     MK_ACK_NEW,
     MK_ACK_REPLACE,
     MK_CANCEL_ACK,
+    MK_CANCEL_UNSOL,
     MK_FILL,
     MK_REJ_CANCEL,
     MK_REJ_NEW,
@@ -43,12 +44,22 @@ from ord_model import (
     OST_OK,
     OST_PENDING,
     OST_TOO_SMALL,
+    PEND_CANCEL,
+    PEND_NEW,
+    PEND_REPLACE,
     buckets,
     filling_keys,
     solve_keys,
 )
 
 ALL_MATCHES = list(MATCH_NAMES)
+
+# Answers to each pending request, plus the exchange's own cancel
+PENDING_ANSWERS = {
+    PEND_NEW: [MK_ACK_NEW, MK_CANCEL_UNSOL],
+    PEND_CANCEL: [MK_CANCEL_ACK, MK_REJ_CANCEL, MK_CANCEL_UNSOL],
+    PEND_REPLACE: [MK_ACK_REPLACE, MK_REJ_REPLACE, MK_CANCEL_UNSOL],
+}
 
 
 def parameters(dut):
@@ -76,24 +87,33 @@ async def test_lifecycle(dut):
     bench.send_order(OPK_NEW, other, price=60, quantity=10)
     await bench.run_until_idle()
     bench.send_match(MK_ACK_NEW, key)
+    bench.send_match(MK_ACK_NEW, other)
     bench.send_match(MK_FILL, key, 30)
     await bench.run_until_idle()
     bench.send_order(OPK_REPLACE, key, price=55, quantity=120, instrument=7, side=1)
-    bench.send_order(OPK_CANCEL, other)
-    bench.send_order(OPK_CANCEL, key)
+    cancel = bench.send_order(OPK_CANCEL, other)
+    refused = bench.send_order(OPK_CANCEL, key)
     await bench.run_until_idle()
+    bench.check(cancel.status == OST_OK and refused.status == OST_PENDING,
+                f"cancel of idle order {cancel.status}, of order pending replace {refused.status}")
     bench.send_match(MK_ACK_REPLACE, key)
-    bench.send_match(MK_CANCEL_ACK, other)
+    answer = bench.send_match(MK_CANCEL_ACK, other)
     bench.send_match(MK_FILL, key, 90)
     bench.send_match(MK_ACK_NEW, other)
     await bench.run_until_idle()
+    bench.check(answer.result.get("applied") == 1 and not bench.model.entries,
+                f"cancel-ack {answer.result}, orders left {list(bench.model.entries)}")
     bench.log.info("orders left %d, model %s", len(bench.model.entries), bench.model.entries)
     bench.scan_tables()
     bench.finish()
 
 
 async def random_stream(bench, rng, cycles, pool_size, match_rate=0.6):
-    """Order ops at every admission slot and matches of every kind at random times."""
+    """Order ops at every admission slot and matches of every kind at random times.
+
+    Returns the matches sent, each with the model's result.
+    """
+    sent = []
     pool = [random_key(rng, bench.num_sessions) for _ in range(pool_size)]
     instruments = {key: rng.randrange(bench.num_instruments) for key in pool}
     end = bench.cycle + cycles
@@ -117,9 +137,26 @@ async def random_stream(bench, rng, cycles, pool_size, match_rate=0.6):
             key = rng.choice(pool)
             kind = rng.choice(ALL_MATCHES)
             quantity = rng.choice([1, 5, 10, 25, 100, 0xFFFFFFFF]) if kind == MK_FILL else 0
-            bench.send_match(kind, key, quantity)
+            sent.append(bench.send_match(kind, key, quantity))
         await bench.step()
     await bench.run_until_idle()
+    return sent
+
+
+def match_outcomes(matches):
+    """Count the matches of each kind by outcome, splitting unsolicited cancels by the pending request."""
+    counts = {}
+    for match in matches:
+        if match.expected is None:
+            continue
+        found, applied, entry = match.expected
+        outcome = "applied" if applied else "refused" if found else "not found"
+        if match.kind == MK_CANCEL_UNSOL and applied:
+            outcome = "closed" if entry.pending else "deleted"
+        name = MATCH_NAMES[match.kind]
+        counts.setdefault(name, {}).setdefault(outcome, 0)
+        counts[name][outcome] += 1
+    return counts
 
 
 @cocotb.test()
@@ -128,10 +165,16 @@ async def test_random_stream(dut):
     bench = await new_bench(dut)
     rng = random.Random(int(os.environ.get("ORD_SEED", "7")))
     cycles = int(os.environ.get("ORD_RANDOM_CYCLES", "20000"))
+    matches = []
     for pool_size in (6, 40):
-        await random_stream(bench, rng, cycles // 2, pool_size)
+        matches += await random_stream(bench, rng, cycles // 2, pool_size)
         bench.log.info("random stream on %d keys: %d order slots, %d matches, %d open orders",
                        pool_size, bench.stats["orders"], bench.stats["matches"], len(bench.model.entries))
+    counts = match_outcomes(matches)
+    for name, outcomes in counts.items():
+        bench.log.info("%s: %s", name, outcomes)
+    seen = counts.get(MATCH_NAMES[MK_CANCEL_UNSOL], {})
+    bench.check(seen.get("closed", 0) + seen.get("deleted", 0) > 0, f"no unsolicited cancel applied: {seen}")
     bench.scan_tables()
     bench.finish()
 
@@ -160,7 +203,7 @@ async def test_forwarding_distances(dut):
     bench = await new_bench(dut)
     serial = 0
     for distance in range(-14, 16, 2):
-        for kind in (MK_ACK_NEW, MK_FILL, MK_CANCEL_ACK, MK_REJ_NEW):
+        for kind in (MK_ACK_NEW, MK_FILL, MK_CANCEL_UNSOL, MK_REJ_NEW):
             serial += 1
             key = (9, 20000 + serial)
             await bench.step(30)
@@ -171,19 +214,38 @@ async def test_forwarding_distances(dut):
                 continue
             bench.send_match(kind, key, 4 if kind == MK_FILL else 0, at=issue - 2)
             await bench.run_until_idle()
-        bench.log.info("distance %+d done", distance)
-    # New orders racing matches that delete the same key
+        bench.log.info("distance %+d from a cancel behind a pending new done", distance)
+    # Answers racing an accepted cancel, which a cancel-ack needs
+    for distance in range(-14, 16, 2):
+        for kind in (MK_CANCEL_ACK, MK_CANCEL_UNSOL, MK_REJ_CANCEL):
+            serial += 1
+            key = (10, 25000 + serial)
+            await bench.step(30)
+            bench.send_order(OPK_NEW, key, quantity=10)
+            await bench.run_until_idle()
+            bench.send_match(MK_ACK_NEW, key)
+            await bench.run_until_idle()
+            order = bench.send_order(OPK_CANCEL, key)
+            issue = order.c0 + 12 + distance
+            if issue == order.c0 + 12:
+                continue
+            bench.send_match(kind, key, at=issue - 2)
+            await bench.run_until_idle()
+        bench.log.info("distance %+d from an accepted cancel done", distance)
+    # New orders racing unsolicited cancels that delete the same key
     for distance in range(-12, 14, 2):
         serial += 1
         key = (11, 30000 + serial)
         await bench.step(30)
         bench.send_order(OPK_NEW, key, quantity=10)
         await bench.run_until_idle()
+        bench.send_match(MK_ACK_NEW, key)
+        await bench.run_until_idle()
         order = bench.send_order(OPK_NEW, key, quantity=10)
         issue = order.c0 + 12 + distance
         if issue == order.c0 + 12:
             continue
-        bench.send_match(MK_CANCEL_ACK, key, at=issue - 2)
+        bench.send_match(MK_CANCEL_UNSOL, key, at=issue - 2)
         bench.send_match(MK_ACK_NEW, key, at=issue + 2)
         await bench.run_until_idle()
     bench.scan_tables()
@@ -197,10 +259,13 @@ async def test_closed_orders(dut):
     cases = [
         (OPK_CANCEL, [MK_REJ_CANCEL]),
         (OPK_CANCEL, [MK_CANCEL_ACK]),
+        (OPK_CANCEL, [MK_CANCEL_UNSOL, MK_REJ_CANCEL]),
         (OPK_REPLACE, [MK_REJ_REPLACE]),
         (OPK_REPLACE, [MK_ACK_REPLACE]),
+        (OPK_REPLACE, [MK_CANCEL_UNSOL, MK_REJ_REPLACE]),
         (None, [MK_ACK_NEW]),
         (None, [MK_REJ_NEW]),
+        (None, [MK_CANCEL_UNSOL, MK_ACK_NEW]),
     ]
     for index, (request, answers) in enumerate(cases):
         key = (12, 40000 + index)
@@ -227,6 +292,108 @@ async def test_closed_orders(dut):
         await bench.run_until_idle()
         bench.log.info("closed order answered by %s: left %s", [MATCH_NAMES[a] for a in answers],
                        bench.model.entries.get(key))
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_cancel_kinds(dut):
+    """Cancel-ack kind 2 needs a pending cancel, and kind 0 deletes an idle order or closes one with a request pending."""
+    bench = await new_bench(dut)
+    timeout = 3000
+    bench.age_timeout = timeout
+    keys = iter([(13, 45000 + index) for index in range(32)])
+
+    async def order(request=None, acked=True, account=30):
+        """A new order of 10 filled by 4, optionally acked, with one request accepted."""
+        key = next(keys)
+        bench.send_order(OPK_NEW, key, price=20, quantity=10, account=30)
+        await bench.run_until_idle()
+        if acked:
+            bench.send_match(MK_ACK_NEW, key)
+        bench.send_match(MK_FILL, key, 4)
+        await bench.run_until_idle()
+        message = None
+        if request is not None:
+            message = bench.send_order(request, key, price=22, quantity=20, account=account)
+            await bench.run_until_idle()
+            bench.check(message.status == OST_OK, f"request {request} on {key}: status {message.status}")
+        return key, message
+
+    async def answer(kind, key):
+        match = bench.send_match(kind, key)
+        await bench.run_until_idle()
+        return match.result.get("applied")
+
+    # Refuse kind 2 on orders with no cancel pending, then answer a real cancel
+    for label, request, acked, reply in (
+        ("pending new", None, False, MK_ACK_NEW),
+        ("with no request", None, True, None),
+        ("pending replace", OPK_REPLACE, True, MK_REJ_REPLACE),
+    ):
+        key, _ = await order(request, acked)
+        applied = await answer(MK_CANCEL_ACK, key)
+        bench.check(applied == 0 and key in bench.model.entries, f"kind 2 on order {key} {label}: applied {applied}")
+        if reply is not None:
+            await answer(reply, key)
+        cancel = bench.send_order(OPK_CANCEL, key, account=30)
+        await bench.run_until_idle()
+        applied = await answer(MK_CANCEL_ACK, key)
+        bench.check(cancel.status == OST_OK and applied == 1 and key not in bench.model.entries,
+                    f"kind 2 after a cancel of {key}: cancel {cancel.status}, applied {applied}")
+        bench.log.info("cancel-ack kind 2 on an order %s: refused, then applied after a cancel", label)
+
+    # Delete on kind 0 with no request pending, which frees the key
+    key, _ = await order()
+    applied = await answer(MK_CANCEL_UNSOL, key)
+    bench.check(applied == 1 and key not in bench.model.entries, f"kind 0 on idle order {key}: applied {applied}")
+    again = bench.send_order(OPK_NEW, key, account=30)
+    await bench.run_until_idle()
+    bench.check(again.status == OST_OK, f"new on {key} after kind 0: status {again.status}")
+    await answer(MK_ACK_NEW, key)
+    bench.log.info("cancel-ack kind 0 on an idle order: deleted, key free again")
+
+    # Close on kind 0 with a request pending, then delete on its answer
+    for label, request, acked, reply in (
+        ("cancel", OPK_CANCEL, True, MK_REJ_CANCEL),
+        ("replace", OPK_REPLACE, True, MK_REJ_REPLACE),
+        ("new", None, False, MK_ACK_NEW),
+    ):
+        key, _ = await order(request, acked)
+        applied = await answer(MK_CANCEL_UNSOL, key)
+        entry = bench.model.entries.get(key)
+        bench.check(applied == 1 and entry is not None and entry.closed and entry.total == entry.executed == 4,
+                    f"kind 0 on {key} pending {label}: applied {applied}, entry {entry}")
+        cancel = bench.send_order(OPK_CANCEL, key)
+        duplicate = bench.send_order(OPK_NEW, key)
+        await bench.run_until_idle()
+        bench.check(cancel.status == OST_PENDING and duplicate.status == OST_DUPLICATE,
+                    f"closed {key}: cancel {cancel.status}, new {duplicate.status}")
+        applied = await answer(reply, key)
+        bench.check(applied == 1 and key not in bench.model.entries,
+                    f"{MATCH_NAMES[reply]} of closed {key}: applied {applied}, left {bench.model.entries.get(key)}")
+        bench.log.info("cancel-ack kind 0 with %s pending: closed, then deleted by %s", label, MATCH_NAMES[reply])
+
+    # Reopen on the new terms when the replace is acked after kind 0
+    key, _ = await order(OPK_REPLACE)
+    await answer(MK_CANCEL_UNSOL, key)
+    applied = await answer(MK_ACK_REPLACE, key)
+    entry = bench.model.entries.get(key)
+    bench.check(applied == 1 and entry is not None and not entry.closed and (entry.price, entry.total) == (22, 20),
+                f"replace-ack after kind 0 on {key}: applied {applied}, entry {entry}")
+    await answer(MK_CANCEL_UNSOL, key)
+
+    # Leave one cancel unanswered after kind 0, so its age entry must expire
+    key, silent = await order(OPK_CANCEL, account=31)
+    await answer(MK_CANCEL_UNSOL, key)
+    bench.scan_tables()
+    await bench.step(timeout + 60)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    deadline = silent.c0 + 16 + timeout + 1
+    bench.check([fault.account for fault in expired] == [31], f"expiry events {expired}")
+    bench.check(all(deadline <= fault.cycle <= deadline + 16 for fault in expired),
+                f"cancel from {silent.c0} expired at {deadline}, events {expired}")
+    bench.log.info("cancel left pending after kind 0: expiry events %s", expired)
     bench.scan_tables()
     bench.finish()
 
@@ -278,7 +445,7 @@ async def test_table_full(dut):
         bench.send_match(MK_ACK_NEW, key)
     await bench.run_until_idle()
     # Freeing one way of the target lets the waiting key in, and only one
-    bench.send_match(MK_CANCEL_ACK, held[5])
+    bench.send_match(MK_CANCEL_UNSOL, held[5])
     await bench.run_until_idle()
     retry = bench.send_order(OPK_NEW, base)
     other = [key for key in solve_keys(dict(enumerate(target)), bench.session_w, bench.bucket_w, 64)
@@ -319,12 +486,13 @@ async def test_occupancy(dut):
                                len(bench.model.entries), bench.stats["full"])
         await bench.run_until_idle()
         fill_full = bench.stats["full"]
-        # Churn at full occupancy: each delete is followed by a new key
+        # Churn at full occupancy: each delete is followed by a new key. No
+        # order here is ever acked, so a reject of the new is what deletes it.
         open_keys = list(bench.model.entries)
         rng.shuffle(open_keys)
         for step in range(churn):
             victim = open_keys.pop()
-            bench.send_match(MK_CANCEL_ACK, victim)
+            bench.send_match(MK_REJ_NEW, victim)
             key = make_key(serial)
             serial += 1
             while key in bench.model.entries:
@@ -342,7 +510,7 @@ async def test_occupancy(dut):
         bench.scan_tables()
         # Empty the table for the next key pattern
         for key in list(bench.model.entries):
-            bench.send_match(MK_CANCEL_ACK, key)
+            bench.send_match(MK_REJ_NEW, key)
             await bench.step(4)
         await bench.run_until_idle()
     bench.finish()
@@ -401,7 +569,7 @@ async def test_ecc_data(dut):
     start = bench.cycle
     await bench.flip(ram, slots[keys[3]], 0, [2, 30])
     bench.send_order(OPK_NEW, keys[3], expect_error=True)
-    bench.send_match(MK_CANCEL_ACK, keys[3], expect={"found": 0, "applied": 0, "error": 1})
+    bench.send_match(MK_CANCEL_UNSOL, keys[3], expect={"found": 0, "applied": 0, "error": 1})
     await bench.run_until_idle()
     double = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER, start)
     bench.check(any(f.entry == slots[keys[3]] for f in double), f"double-bit events {double}")
@@ -705,8 +873,7 @@ async def test_random_mass_cancel(dut):
             entry = bench.model.entries.get(key)
             if quiet or scope is not None:
                 # Only answer what is pending, so idle orders wait for the walker
-                kinds = {1: [MK_ACK_NEW], 2: [MK_CANCEL_ACK, MK_REJ_CANCEL], 3: [MK_ACK_REPLACE, MK_REJ_REPLACE]}
-                kind = rng.choice(kinds[entry.pending]) if entry is not None and entry.pending else None
+                kind = rng.choice(PENDING_ANSWERS[entry.pending]) if entry is not None and entry.pending else None
             else:
                 kind = rng.choice(ALL_MATCHES + [MK_ACK_NEW] * 4)
             if kind is not None:

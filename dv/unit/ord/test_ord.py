@@ -34,6 +34,7 @@ CORE_TESTS = [
     "test_duplicate_in_pipeline",
     "test_forwarding_distances",
     "test_closed_orders",
+    "test_cancel_kinds",
     "test_replace_sizes",
     "test_table_full",
     "test_ecc_data",
