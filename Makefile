@@ -17,9 +17,9 @@ lint:
 elab:
 	scripts/elab.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(ELAB_LOG)
 
-# Run every unit and top-level test
+# Run every unit and top-level test; tests sharing a build stay on one worker
 test:
-	python3 -m pytest -v dv
+	python3 -m pytest -v -n auto --dist loadgroup -m "not slow" dv
 
 # Model-check the protocol models (outside CI)
 model:

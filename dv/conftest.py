@@ -1,0 +1,24 @@
+"""Keep tests that share a simulation build on one pytest-xdist worker."""
+
+import pytest
+
+
+def build_group(item):
+    """Name the build folder a test uses, so that one worker owns it."""
+    path = item.path.as_posix()
+    name = item.name
+    if "/dv/top/" in path:
+        return "top_max" if "[max]" in name else "top_min"
+    if "/dv/unit/" in path:
+        unit = item.path.parent.name
+        return f"{unit}_default" if "default" in name else f"{unit}_small"
+    return item.path.stem
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "slow: long measurement, run by its own make target")
+
+
+def pytest_collection_modifyitems(config, items):
+    for item in items:
+        item.add_marker(pytest.mark.xdist_group(build_group(item)))
