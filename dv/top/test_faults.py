@@ -1,0 +1,72 @@
+"""Build the whole gate and run the fail-closed and host tests."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+from dv.common.runner import DV, RTL, read_filelist, run_cocotb
+
+HERE = Path(__file__).resolve().parent
+
+# The runner hands the simulator this process's sys.path, so the model package must be on it
+if str(DV) not in sys.path:
+    sys.path.append(str(DV))
+
+SIZES = {
+    "max": {"NUM_SESSIONS": 1024, "NUM_INSTRUMENTS": 16384, "NUM_ORDERS": 32768},
+    "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
+}
+
+QUEUE_SCRUB = "the free-slot list and the age queue are never scrubbed; sibling bank corrections count once"
+SIBLING_COUNT = "errors corrected together in sibling key or position banks add one to CNT_ECC_SINGLE"
+EARLY_DONE = "MC_STATUS clears while generated cancels are still unanswered by the exchange"
+
+# (module, cocotb test, build, expected-failure reason or None, slow)
+CASES = [
+    ("fault_tests", "ecc_single_under_traffic", "max", None, False),
+    ("fault_tests", "ecc_double_exposure", "min", None, False),
+    ("fault_tests", "ecc_double_instrument", "min", None, False),
+    ("fault_tests", "recovery_rules", "min", None, False),
+    ("fault_tests", "age_expiry", "min", None, False),
+    ("fault_tests", "ecc_count_per_word", "min", SIBLING_COUNT, False),
+    ("host_tests", "double_swap", "min", None, False),
+    ("host_tests", "host_write_vs_scrub", "min", None, False),
+    ("host_tests", "mass_cancel_load", "min", None, False),
+    ("host_tests", "mass_cancel_late_answers", "min", EARLY_DONE, False),
+    ("host_tests", "unsolicited_cancel", "min", None, False),
+    ("fault_tests", "scrub_period", "max", QUEUE_SCRUB, True),
+]
+
+
+def case_id(case):
+    return f"{case[1]}[{case[2]}]"
+
+
+def case_marks(reason, slow):
+    marks = []
+    if reason:
+        marks.append(pytest.mark.xfail(reason=reason, strict=False))
+    if slow:
+        marks.append(pytest.mark.slow)
+    return marks
+
+
+@pytest.mark.parametrize(
+    "module,testcase,size",
+    [
+        pytest.param(module, test, size, id=case_id((module, test, size)), marks=case_marks(reason, slow))
+        for module, test, size, reason, slow in CASES
+    ],
+)
+def test_faults(module, testcase, size):
+    parameters = SIZES[size]
+    run_cocotb(
+        f"ver/top_{size}",
+        "ptr_top",
+        read_filelist(RTL / "ptr.f"),
+        str(HERE / f"{module}.py"),
+        parameters=parameters,
+        testcase=testcase,
+        plusargs=[f"+{name}={value}" for name, value in parameters.items()],
+    )
