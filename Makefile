@@ -6,7 +6,7 @@ MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
 
-.PHONY: lint elab test model ci synth mutants
+.PHONY: lint elab test scrub model ci synth mutants
 
 # Lint the default and minimum-size builds
 lint:
@@ -20,6 +20,10 @@ elab:
 # Run every unit and top-level test; tests sharing a build stay on one worker
 test:
 	python3 -m pytest -v -n auto --dist loadgroup -m "not slow" dv
+
+# Measure the scrub period at the default sizes (outside CI, several minutes)
+scrub:
+	python3 -m pytest -v -m slow dv
 
 # Model-check the protocol models (outside CI)
 model:
