@@ -25,8 +25,12 @@ netlist=results/asap7/ptr/base/1_2_yosys.v
 
 # Time data paths at the slow corner
 echo "synth: static timing at the WC corner"
-libs=$("${flow[@]}" CORNER=WC print-LIB_FILES 2>/dev/null | grep '^LIB_FILES:' | sed 's/^LIB_FILES: //')
-LIBS="$libs" NETLIST="$netlist" SDC="$root/syn/constraint.sdc" \
-  sta -no_splash -exit "$root/syn/timing.tcl" >timing.log 2>&1 || { tail -20 timing.log; exit 1; }
+value() {
+  "${flow[@]}" CORNER=WC "print-$1" 2>/dev/null | grep "^$1:" | sed "s/^$1: //"
+}
+libs=$(value LIB_FILES)
+lefs="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)"
+LEFS="$lefs" LIBS="$libs" NETLIST="$netlist" SDC="$root/syn/constraint.sdc" \
+  openroad -no_splash -exit "$root/syn/timing.tcl" >timing.log 2>&1 || { tail -20 timing.log; exit 1; }
 
 python3 "$root/syn/report.py" reports/asap7/ptr/base/synth_stat.txt timing.log

@@ -12,11 +12,14 @@ def main():
     timing = timing_path.read_text()
 
     # Count cells and macros of the flattened top
-    cells = re.findall(r"^\s+(\d+)\s+[\d.]+\s+cells\s*$", stat, re.M)
-    macros = sum(int(n) for n in re.findall(r"^\s+(\d+)\s+[\d.]+\s+fakeram\S*\s*$", stat, re.M))
+    number = r"[\d.]+(?:E[+-]\d+)?"
+    cells = re.findall(rf"^\s+(\d+)\s+{number}\s+cells\s*$", stat, re.M)
+    macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fakeram\S*\s*$", stat, re.M))
     area = re.findall(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", stat)
-    slack = re.search(r"^worst slack max (\S+)", timing, re.M)
-    tns = re.search(r"^tns max (\S+)", timing, re.M)
+    unbuffered = re.search(r"== unbuffered netlist\s*\nworst slack max (\S+)", timing)
+    buffered = timing.split("== worst slack per path group", 1)[-1]
+    slack = re.search(r"^worst slack max (\S+)", buffered, re.M)
+    tns = re.search(r"^tns max (\S+)", buffered, re.M)
     missing = [name for name, value in (("cell count", cells), ("worst slack", slack), ("tns", tns)) if not value]
     if missing:
         print("synth report: missing " + ", ".join(missing))
@@ -26,13 +29,27 @@ def main():
     print(f"macros: {macros}")
     if area:
         print(f"area (um^2): {area[-1]}")
-    print(f"worst setup slack at WC (ps): {slack.group(1)}")
+    if unbuffered:
+        print(f"worst setup slack at WC before buffering (ps): {unbuffered.group(1)}")
+    print(f"worst setup slack at WC after fan-out buffering (ps): {slack.group(1)}")
     print(f"total negative slack at WC (ps): {tns.group(1)}")
     table = timing.split("== ten worst setup paths", 1)[-1].split("== worst setup path", 1)[0]
     print("ten worst endpoints:")
     for line in table.splitlines():
         if "VIOLATED" in line or "MET" in line:
             print("  " + line.strip())
+    failing = timing.split("== failing endpoints", 1)[-1] if "== failing endpoints" in timing else ""
+    per_unit = {}
+    for line in failing.splitlines():
+        match = re.match(r"^(u_[a-z]+)\.\S+.*\s(-[\d.]+) \(VIOLATED\)", line)
+        if match:
+            unit, value = match.group(1), float(match.group(2))
+            count, worst = per_unit.get(unit, (0, 0.0))
+            per_unit[unit] = (count + 1, min(worst, value))
+    if per_unit:
+        print("failing endpoints by unit (count, worst ps):")
+        for unit, (count, worst) in sorted(per_unit.items(), key=lambda item: item[1][1]):
+            print(f"  {unit}: {count}, {worst}")
     return 0
 
 

@@ -1,8 +1,11 @@
 # Post-synthesis timing of ptr_top at the slow corner
 #
-# Expects the environment: NETLIST, SDC, and LIBS (space-separated Liberty
-# files of the slow corner, macros included)
+# Expects the environment: NETLIST, SDC, LEFS (technology, cells, macros) and
+# LIBS (Liberty files of the slow corner, macros included)
 
+foreach lef $::env(LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(LIBS) {
   read_liberty $lib
 }
@@ -14,13 +17,19 @@ read_sdc $::env(SDC)
 # timing means nothing yet; it is timed after clock tree and placement.
 set_false_path -from [get_ports rst_n]
 
+puts "== unbuffered netlist"
+report_worst_slack -max -digits 1
+
+# Buffer high-fanout nets as placement would, so that the report shows logic
+# depth rather than one gate driving a hundred macro pins
+repair_design -pre_placement -buffer_gain 4.0 -max_utilization 100
+
 puts "== worst slack per path group"
 report_worst_slack -max -digits 1
 report_tns -digits 1
-foreach group [list clk] {
-  report_checks -path_delay max -group_path_count 1 -path_group $group -format end -digits 1
-}
 puts "== ten worst setup paths"
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
+puts "== failing endpoints"
+report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -slack_max 0 -format end -digits 1
 puts "== worst setup path"
 report_checks -path_delay max -digits 1 -fields {fanout}
