@@ -6,12 +6,11 @@ through it, with only the requirements and the plan at hand. The Murphi
 models of ``formal/murphi`` then checked the order protocol and the table
 pipeline, and two more faults came out of them. The table lists every
 case that held against the plan, what was changed, and the test or run that
-covers it now. "Not covered yet" means the fix is in the specification or
-the RTL but no committed test exercises the case; the known-issues list in
-the README repeats each of those.
+covers it now. Where the covering test fails, the README's known-issues list
+says so.
 
-Top-level tests are named by their pytest id in ``dv/top/test_top.py``, unit
-tests by their cocotb name in ``dv/unit``.
+Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
+``dv/top/test_faults.py``, unit tests by their cocotb name in ``dv/unit``.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +29,8 @@ tests by their cocotb name in ``dv/unit``.
        both will be free. Generated cancels take admission slots and
        alternate with input frames.
      - ``backpressure_release[min]`` (c24 on every message after long
-       backpressure). The mass cancel under full accepted load is not
-       covered yet.
+       backpressure); ``mass_cancel_load[min]`` in ``test_faults.py`` (c24
+       on every outcome through a mass cancel at line rate)
    * - A sell order resting at 100 is filled 1,000 at 110. An order arriving
        one cycle after the fill is checked before the fill is applied and is
        accepted, and the account ends over its credit limit. An unapplied
@@ -50,7 +49,8 @@ tests by their cocotb name in ``dv/unit``.
      - A poison bit travels with every value in the pipeline and in the
        forwarding registers; only a restore clears it.
      - ``exp_poison_exposure``, ``exp_poison_position``;
-       ``table_pipeline.m``. Not covered yet at the top level.
+       ``table_pipeline.m``; ``ecc_double_exposure[min]`` (order and fill in
+       adjacent slots on the poisoned entry)
    * - A global mass cancel meets a bucket of four matching orders while the
        exchange stream has room for one cancel. Three orders are marked
        pending cancel and never sent, and the command completes with orders
@@ -59,15 +59,18 @@ tests by their cocotb name in ``dv/unit``.
      - Generated cancels have their own queue. The walker marks matches only
        when the queue has room for a whole visit and otherwise leaves them
        for its next pass; completion needs a pass with nothing left.
-     - ord unit test of mass cancel with ``gc_room`` held at 0. Not covered
-       yet at the top level.
+     - ord unit test of mass cancel with ``gc_room`` held at 0;
+       ``mass_cancel_load[min]`` (one cancel and one notice per open order
+       under held backpressure). Four matching orders in one bucket are not
+       forced at the top level, because the test cannot choose keys by hash
    * - An account in reject-new is read by the host, 40,000 fills arrive, and
        the restore writes the old value back, losing them.
      - High
      - A snapshot starts a delta tracker on its entry, and a restore writes
        the host's value plus the tracked deltas in one op.
      - ``exp_poison_exposure`` and ``exp_poison_position`` (snapshot,
-       traffic, restore). Not covered yet at the top level.
+       traffic, restore); ``ecc_double_exposure[min]`` (snapshot, fills at
+       full rate, restore, exact equality with the model)
    * - Buy 200 at 10, fill 60, replace to 100, a fill of 50 in flight, then
        the replace-ack: the old rule left open exposure at −100.
      - High
@@ -88,14 +91,16 @@ tests by their cocotb name in ``dv/unit``.
      - High
      - An age queue in request order whose head is compared every cycle;
        answered requests are marked by their feedback op.
-     - ord unit age tests (expiry fault 3 cycles after the timeout). Not
-       covered yet at the top level.
+     - ord unit age tests; ``age_expiry[min]`` (reject-new 7 cycles after
+       the timeout)
    * - ``m_client_tready`` is held low for 2^20 cycles and the walker, waiting
        for egress room, stops scrubbing while feedback keeps writing.
      - Medium
      - Scrub never waits for the egress; only mass-cancel marking is
        deferred.
-     - Not covered yet.
+     - ``scrub_period[max]`` (``make scrub``), with ``m_client`` held and
+       feedback at full rate. It fails: the free-slot list and the age queue
+       are never scrubbed (a known issue)
    * - One hash over 8,192 buckets of four ways rejects about 20 percent of
        orders at the rated load, the first near 3,700 open orders.
      - High
@@ -109,7 +114,7 @@ tests by their cocotb name in ``dv/unit``.
        left, because only an account restore cleared reject-new.
      - Medium
      - A recovery command of global scope clears it.
-     - Not covered yet.
+     - ``recovery_rules[min]``
    * - The ref scrubber reads a shadow entry, the host writes it, and the
        scrubber's corrected write-back restores the old value, which a swap
        then makes live.
@@ -117,7 +122,7 @@ tests by their cocotb name in ``dv/unit``.
      - Every write to every table goes through that table's one ordered
        path, and a scrub write-back to an entry with a host write in flight
        is dropped.
-     - Not covered yet by a committed test.
+     - ``host_write_vs_scrub[min]``
    * - ``tvalid`` drops for 20 cycles after beat 1 of an order. The checks
        run on stale price and quantity, and the output window opens with no
        payload.
@@ -133,14 +138,14 @@ tests by their cocotb name in ``dv/unit``.
      - Restores no longer clear reject-new. A recovery command arms, and a
        later clear is refused unless a restore of the account completed and
        no new fault came since the arm.
-     - Not covered yet.
+     - ``recovery_rules[min]``, ``ecc_double_exposure[min]``
    * - The host lowers a limit by writing the shadow bank and swapping, then
        changes another entry in the new shadow and swaps again, which brings
        the old limit back.
      - High
      - After each swap the new active bank is copied into the shadow bank,
        and the swap completes only when the copy is done.
-     - Not covered yet by a committed test.
+     - ``double_swap[min]``
    * - A mass cancel meets an order with a replace in flight. Skipping it
        leaves the replaced order live; cancelling it puts two answers on an
        entry that tracks one.
@@ -148,7 +153,8 @@ tests by their cocotb name in ``dv/unit``.
      - An order with a request pending is left for a later pass and
        cancelled once answered. The command completes only when no order of
        its scope is open.
-     - ord unit mass-cancel tests with pending orders; ``order_protocol.m``
+     - ord unit mass-cancel tests with pending orders; ``order_protocol.m``;
+       ``mass_cancel_late_answers[min]``
    * - Order 11 of a session is rejected, so ``m_exch`` carries 10 and 12 and
        the exchange engine sees a gap; a generated cancel has no number of its
        own.
@@ -172,7 +178,8 @@ tests by their cocotb name in ``dv/unit``.
      - The cancel-ack's kind byte tells the exchange's own cancel (0) from
        the answer to a cancel request (2); an unsolicited cancel of an order
        with a request pending closes it.
-     - ``order_protocol.m``. Not covered yet in simulation.
+     - ``order_protocol.m``; ``unsolicited_cancel[min]``; ord unit
+       ``test_cancel_kinds``
    * - An op merges with the results of ops still in the pipeline only. The
        op issued four cycles earlier has already written its result after the
        younger op's read and is missed.
