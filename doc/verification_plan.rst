@@ -10,8 +10,10 @@ model. A test passes only when every inbound frame has exactly one outcome on
 the right stream, byte for byte, in order, on time, and every register and
 table word read over APB matches the model.
 
-This plan covers the top-level tests in ``dv/top``. Unit testbenches live
-under ``dv/unit`` and have their own descriptions.
+This plan covers the top-level tests in ``dv/top``. The unit testbenches of
+``ptr_exp`` and ``ptr_ord`` in ``dv/unit`` check those units against
+reference models of their own, and ``dv/unit/prim`` checks the shared
+modules.
 
 Running the tests
 -----------------
@@ -384,29 +386,88 @@ These are asserted by the tests or read from their logs.
    * - Outcomes where either result was allowed
      - outcome line of each epoch
 
+Fail-closed, host and directed tests
+------------------------------------
+
+``dv/top/test_faults.py`` and ``dv/top/test_directed.py`` share the builds
+of ``test_top.py`` and extend the model where the specification asks for
+more than it tracks: orders that read a poisoned entry get a table error,
+ECC counters are checked against ranges where the specification fixes no
+exact count, and a restore may write back only what the host read. Errors
+are planted by flipping stored bits at the backdoor paths of the
+microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``ecc_single_under_traffic[max]``
+     - Single-bit errors in session, instrument, account, exposure, inbound
+       sequence and order data words at line rate: outcomes unchanged,
+       written back, counted, no reject-new
+   * - ``ecc_double_exposure[min]``
+     - Double-bit error on an exposure word with an order and a fill in
+       adjacent slots, reject-new within 16 cycles, the log entry, then arm,
+       snapshot, fills at full rate, restore and clear, with exact equality
+   * - ``ecc_double_instrument[min]``
+     - An instrument entry rewritten as disabled, logged, no reject-new
+   * - ``recovery_rules[min]``
+     - Refused clears (no arm, no restore, fault after the arm), global
+       reject-new cleared with no restore
+   * - ``age_expiry[min]``
+     - Unanswered requests put the account into reject-new within 16 cycles
+       of their timeout; answered ones never expire
+   * - ``ecc_count_per_word[min]``
+     - Errors in sibling key or position banks each counted (expected to
+       fail, see the README)
+   * - ``double_swap[min]``
+     - A second swap keeps the first swap's changes
+   * - ``host_write_vs_scrub[min]``
+     - Host shadow writes racing the scrubber's write-back of a corrected
+       entry, then a swap
+   * - ``mass_cancel_load[min]``
+     - Mass cancel with ``m_exch`` held low and line-rate traffic: one
+       cancel and one notice per open order, session kill, c24 on every
+       ready outcome
+   * - ``mass_cancel_late_answers[min]``
+     - The command stays busy until the exchange has answered every
+       generated cancel
+   * - ``unsolicited_cancel[min]``
+     - Cancel-ack kind 0 with a cancel, a replace or nothing pending, and
+       before an ack
+   * - ``scrub_period[max]``
+     - One error at the end of every table and bank, ``m_client`` held and
+       feedback at full rate; every error corrected within 2^20 cycles.
+       Run by ``make scrub``, outside CI (expected to fail, see the README)
+   * - ``irq_status[min]``
+     - ``IRQ_STATUS`` write-one-to-clear, ``irq`` as the OR of enabled bits,
+       error log cause, table, global bit and pop
+   * - ``host_index_errors[min]``
+     - Bad index on every per-session table, and writes of those tables
+       seen by the next message
+   * - ``overfill[min]``
+     - Releases capped at what the order held, executed taking the whole
+       fill, reject-new with the overfill cause
+   * - ``feedback_gaps[min]``
+     - Feedback frames with ``tvalid`` dropped between beats at full rate,
+       with exact exposure and positions
+
 Not yet covered
 ---------------
 
-The following are not exercised by the top-level tests:
+The following are not exercised by any top-level test:
 
-* single- and double-bit errors written into the table RAMs, the table error
-  reason, poison and its restore, and the error log contents (the model does
-  not track ECC and expects both ECC counters to read zero);
-* the scrubber and its period, and host shadow writes racing it;
-* the age timeout (the model fails a test that sets ``AGE_TIMEOUT``);
 * mass cancel with four matching orders in one bucket (bucket placement is
-  not visible at the ports), of session and global scope, and of orders with
-  a request pending;
-* snapshot and restore with feedback at full rate between them (the recovery
-  in ``exchange_reject_new`` restores an entry that did not change);
+  not visible at the ports), and of global scope;
 * filling the order table with random keys, churn at full load, and the
-  position table near its occupancy;
+  position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
   predict;
-* ``IRQ_STATUS``, ``irq``, ``CYCLE_HI``, the error log entries and
-  ``ERRLOG_POP``;
+* ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
+  done interrupt;
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.
