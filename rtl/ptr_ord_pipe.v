@@ -480,9 +480,9 @@ module ptr_ord_pipe #(
     endcase
   end
 
-  wire walk_open = (e_op == OP_WALK) && mc_active && m_valid && !poison_any && in_scope && !m_closed;
-  wire walk_idle = walk_open && (m_pending == `PTR_PEND_NONE);
-  wire walk_busy = walk_open && ((m_pending == `PTR_PEND_NEW) || (m_pending == `PTR_PEND_REPLACE));
+  wire walk_scope = (e_op == OP_WALK) && mc_active && m_valid && !poison_any && in_scope;
+  wire walk_idle = walk_scope && !m_closed && (m_pending == `PTR_PEND_NONE);
+  wire walk_busy = walk_scope && !walk_idle;
 
   // Register X1 results for X2
   always @(posedge clk) begin

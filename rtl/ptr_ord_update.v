@@ -216,7 +216,9 @@ module ptr_ord_update #(
           gc_mark = 1'b1;
           next_entry[W_STATE*WORD_W+PENDING_LSB+:`PTR_PEND_W] = `PTR_PEND_CANCEL;
         end
-        leftover = walk_busy || (walk_idle && !mark_room);
+        // Count an order marked here as left over too, because its cancel
+        // is still to be answered.
+        leftover = walk_idle || walk_busy;
       end
 
       default: begin

@@ -153,6 +153,11 @@ def filling_keys(base, session_w, bucket_w, limit=400):
     return order if table.full(base) else None
 
 
+def in_scope(entry, scope, index):
+    """Whether an order falls in a mass-cancel scope (1 session, 2 account, 3 global)."""
+    return (scope == 1 and entry.session == index) or (scope == 2 and entry.account == index) or scope == 3
+
+
 @dataclass
 class Entry:
     session: int
@@ -246,6 +251,14 @@ class OrderModel:
 
     def mark_cancel(self, key):
         self.entries[key].pending = PEND_CANCEL
+
+    def scope_keys(self, scope, index):
+        """Orders that keep a mass cancel of the scope busy.
+
+        Every order of the scope counts. An idle one is still to be cancelled,
+        and one with a request pending or closed waits for the answer.
+        """
+        return [key for key, entry in self.entries.items() if in_scope(entry, scope, index)]
 
     def match(self, kind, key, quantity=0):
         """Apply one feedback match; return found, applied and the entry as it was."""

@@ -700,11 +700,42 @@ async def test_age(dut):
     bench.finish()
 
 
+async def run_mass_cancel(bench, cycles, answer=None):
+    """Step until the next mc_done or for cycles, answering each new generated cancel with answer.
+
+    Returns the cycle of mc_done, or None, and the answers sent.
+    """
+    seen = len(bench.gc_pushes)
+    done_count = len(bench.mc_done_cycles)
+    answers = []
+    for _ in range(cycles):
+        await bench.step()
+        if answer is not None:
+            answers += [bench.send_match(answer, key) for _, key, _ in bench.gc_pushes[seen:]]
+            seen = len(bench.gc_pushes)
+        if len(bench.mc_done_cycles) > done_count:
+            return bench.mc_done_cycles[-1], answers
+    return None, answers
+
+
+def check_done_after(bench, label, done, answers, sweep):
+    """mc_done must follow the issue of every answer, by at most two walker passes."""
+    issued = [match.issue for match in answers if match.issue is not None]
+    bench.check(done is not None, f"{label}: no mc_done")
+    bench.check(len(issued) == len(answers), f"{label}: {len(answers) - len(issued)} answers never issued")
+    bench.check(all(match.result.get("applied") == 1 for match in answers),
+                f"{label}: answers not applied {[(m.key, m.result.get('applied')) for m in answers]}")
+    if done is not None and issued:
+        last = max(issued)
+        bench.check(last < done <= last + 2 * sweep + 40, f"{label}: last answer issued in {last}, mc_done in {done}")
+
+
 @cocotb.test()
 async def test_mass_cancel(dut):
-    """Mass cancel marks every idle order of its scope once, defers pending ones and completes."""
+    """Mass cancel marks every idle order of its scope once and completes only after the last answer."""
     bench = await new_bench(dut)
     rng = random.Random(5)
+    sweep = 2 * bench.num_orders
     keys = [(session, 70000 + index) for session in (1, 2, 3) for index in range(12)]
     accounts = {key: 40 + key[0] % 2 for key in keys}
     for key in keys:
@@ -717,59 +748,124 @@ async def test_mass_cancel(dut):
             bench.send_match(MK_ACK_NEW, key)
     await bench.run_until_idle()
 
-    # Session scope with no room in the egress queue at first
-    bench.gc_room = 0
-    bench.mass_cancel(1, 2)
-    await bench.step(3 * bench.num_orders)
-    bench.check(not bench.gc_pushes and not bench.mc_done_cycles, "marked or done without room")
-    bench.gc_room = 2
-    await bench.step(3 * bench.num_orders)
-    scope = [key for key in keys if key[0] == 2]
+    # Complete after one pass on a scope with no order
+    start = bench.cycle
+    bench.mass_cancel(1, 9)
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
+    bench.check(done is not None and done - start <= sweep + 40 and not bench.gc_pushes,
+                f"empty scope from {start}: mc_done in {done}, pushed {bench.gc_pushes}")
+    bench.log.info("empty session scope: done %s cycles after the command", done and done - start)
+
+    # Cancel a session of idle orders, then answer the cancels late
+    scope = (1, 3)
+    members = bench.model.scope_keys(*scope)
+    bench.mc_done_cycles.clear()
+    bench.mass_cancel(*scope)
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
     pushed = [key for _, key, _ in bench.gc_pushes]
-    bench.check(sorted(pushed) == sorted(set(scope) - set(waiting)), f"pushed {pushed}")
-    bench.check(not bench.mc_done_cycles, "done with orders still pending new")
+    bench.check(sorted(pushed) == sorted(members), f"idle session pushed {pushed}, expected {members}")
+    bench.check(done is None, f"idle session done in {done} with every generated cancel unanswered")
+    answers = [bench.send_match(MK_CANCEL_ACK, key) for key in members[:-1]]
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
+    bench.check(done is None, f"idle session done in {done} with one generated cancel unanswered")
+    answers.append(bench.send_match(MK_CANCEL_ACK, members[-1]))
+    done, _ = await run_mass_cancel(bench, 3 * sweep)
+    check_done_after(bench, "idle session", done, answers, sweep)
+    bench.check(len(bench.mc_done_cycles) == 1 and not bench.model.scope_keys(*scope),
+                f"mc_done in cycles {bench.mc_done_cycles}, left {bench.model.scope_keys(*scope)}")
+    bench.log.info("idle session: %d cancels, last answer issued in %d, done in %s", len(pushed),
+                   answers[-1].issue or 0, done)
+
+    # Start a session scope with no room in the egress queue
+    scope = (1, 2)
+    members = bench.model.scope_keys(*scope)
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    bench.gc_room = 0
+    bench.mass_cancel(*scope)
+    done, _ = await run_mass_cancel(bench, 3 * bench.num_orders)
+    bench.check(not bench.gc_pushes and done is None, "marked or done without room")
+    bench.gc_room = 2
+    done, _ = await run_mass_cancel(bench, 3 * bench.num_orders)
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    bench.check(sorted(pushed) == sorted(set(members) - set(waiting)), f"pushed {pushed}")
+    bench.check(done is None, "done with cancels unanswered and orders still pending new")
+
+    # Ack the orders pending new, so the walker cancels them too
     for key in waiting:
         bench.send_match(MK_ACK_NEW, key)
-    for _ in range(12):
-        await bench.step(bench.num_orders)
-        if bench.mc_done_cycles:
-            break
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
     pushed = [key for _, key, _ in bench.gc_pushes]
-    bench.check(sorted(pushed) == sorted(scope) and len(set(pushed)) == len(pushed), f"pushed {pushed}")
-    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
-    bench.log.info("session scope: %d cancels, done in cycle %s", len(pushed), bench.mc_done_cycles)
+    bench.check(sorted(pushed) == sorted(members) and len(set(pushed)) == len(pushed), f"pushed {pushed}")
+    bench.check(done is None, "done with every generated cancel unanswered")
 
-    # Account scope while fills and acks arrive
+    # Answer all but two, and close one of those with the exchange's own cancel
+    late, closing = members[-2], members[-1]
+    answers = [bench.send_match(MK_CANCEL_ACK, key) for key in members[:-2]]
+    answers.append(bench.send_match(MK_CANCEL_UNSOL, closing))
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
+    entry = bench.model.entries.get(closing)
+    bench.check(done is None and entry is not None and entry.closed and entry.pending == PEND_CANCEL,
+                f"two cancels unanswered: mc_done in {done}, closed order {entry}")
+
+    # Answer the last two, the closed order last
+    answers.append(bench.send_match(MK_CANCEL_ACK, late))
+    answers.append(bench.send_match(MK_REJ_CANCEL, closing))
+    done, _ = await run_mass_cancel(bench, 3 * sweep)
+    check_done_after(bench, "session scope", done, answers, sweep)
+    bench.check(len(bench.mc_done_cycles) == 1 and not bench.model.scope_keys(*scope),
+                f"mc_done in cycles {bench.mc_done_cycles}, left {bench.model.scope_keys(*scope)}")
+    bench.log.info("session scope: %d cancels, last answer issued in %d, done in %s", len(pushed),
+                   max(match.issue or 0 for match in answers), done)
+
+    # Cancel an account while fills arrive, answering each cancel as it leaves
+    scope = (2, 41)
+    members = bench.model.scope_keys(*scope)
     bench.gc_pushes.clear()
     bench.mc_done_cycles.clear()
     bench.gc_room = 15
-    bench.mass_cancel(2, 41)
-    for key in keys:
-        if key[0] != 2 and rng.random() < 0.5:
+    bench.mass_cancel(*scope)
+    for key in members:
+        if rng.random() < 0.5:
             bench.send_match(MK_FILL, key, 1)
-    for _ in range(12):
-        await bench.step(bench.num_orders)
-        if bench.mc_done_cycles:
-            break
+    done, answers = await run_mass_cancel(bench, 4 * sweep, answer=MK_CANCEL_ACK)
     await bench.run_until_idle()
-    scope = [key for key in keys if key[0] != 2 and accounts[key] == 41]
     pushed = [key for _, key, _ in bench.gc_pushes]
-    bench.check(sorted(pushed) == sorted(scope), f"account scope pushed {pushed}, expected {scope}")
-    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
-    bench.log.info("account scope: %d cancels, done in cycle %s", len(pushed), bench.mc_done_cycles)
+    bench.check(sorted(pushed) == sorted(members), f"account scope pushed {pushed}, expected {members}")
+    check_done_after(bench, "account scope", done, answers, sweep)
+    bench.check(len(bench.mc_done_cycles) == 1 and not bench.model.scope_keys(*scope),
+                f"mc_done in cycles {bench.mc_done_cycles}, left {bench.model.scope_keys(*scope)}")
+    bench.log.info("account scope: %d cancels, done in cycle %s", len(pushed), done)
 
-    # Global scope leaves orders already pending cancel alone
+    # Cancel globally, leaving client cancels alone until they are answered
+    idle = [(4, 71000 + index) for index in range(4)]
+    cancelled = [(5, 71000 + index) for index in range(2)]
+    for key in idle + cancelled:
+        bench.send_order(OPK_NEW, key, account=42, quantity=10)
+    await bench.run_until_idle()
+    for key in idle + cancelled:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    for key in cancelled:
+        bench.send_order(OPK_CANCEL, key, account=42)
+    await bench.run_until_idle()
+    bench.send_match(MK_FILL, cancelled[1], 10)
+    await bench.run_until_idle()
+    bench.check(bench.model.entries[cancelled[1]].closed, f"{cancelled[1]} should be closed")
     bench.gc_pushes.clear()
     bench.mc_done_cycles.clear()
     bench.mass_cancel(3, 0)
-    for _ in range(12):
-        await bench.step(bench.num_orders)
-        if bench.mc_done_cycles:
-            break
+    done, answers = await run_mass_cancel(bench, 2 * sweep, answer=MK_CANCEL_ACK)
     pushed = [key for _, key, _ in bench.gc_pushes]
-    scope = [key for key in keys if key[0] != 2 and accounts[key] == 40]
-    bench.check(sorted(pushed) == sorted(scope), f"global scope pushed {pushed}, expected {scope}")
-    bench.check(len(bench.mc_done_cycles) == 1, f"mc_done in cycles {bench.mc_done_cycles}")
+    bench.check(sorted(pushed) == sorted(idle), f"global scope pushed {pushed}, expected {idle}")
+    bench.check(done is None, f"done in {done} with client cancels unanswered")
+    answers += [bench.send_match(MK_CANCEL_ACK, key) for key in cancelled]
+    done, _ = await run_mass_cancel(bench, 3 * sweep)
+    check_done_after(bench, "global scope", done, answers, sweep)
+    bench.check(len(bench.mc_done_cycles) == 1 and not bench.model.entries,
+                f"mc_done in cycles {bench.mc_done_cycles}, left {list(bench.model.entries)}")
+    bench.log.info("global scope: %d cancels, %d client cancels answered last, done in cycle %s", len(pushed),
+                   len(cancelled), done)
     bench.scan_tables()
     bench.finish()
 
@@ -838,20 +934,28 @@ async def test_random_mass_cancel(dut):
     pool = [(rng.randrange(4), rng.getrandbits(32)) for _ in range(48)]
     accounts = {key: 10 + key[0] % 2 for key in pool}
     instruments = {key: rng.randrange(bench.num_instruments) for key in pool}
-    cycles = int(os.environ.get("ORD_RANDOM_CYCLES", "20000"))
+    # Leave room for a few mass cancels, each of two walker passes or more
+    cycles = int(os.environ.get("ORD_RANDOM_CYCLES", "20000")) + 12 * bench.num_orders
     end = bench.cycle + cycles
     scope = None
+    in_flight = set()
     done = 0
     while bench.cycle < end or scope is not None:
         quiet = bench.cycle >= end
         if scope is None and not quiet and bench.cycle > end - cycles + 600 and rng.random() < 0.01:
-            scope = rng.choice([(1, rng.randrange(4)), (2, rng.choice([10, 11])), (3, 0)])
+            scope = rng.choice([(1, rng.randrange(4)), (1, rng.randrange(4)), (2, rng.choice([10, 11])), (3, 0)])
             bench.mass_cancel(*scope)
+            in_flight = {message.key for message in bench.messages.values()}
             states = [(entry.pending, entry.closed) for entry in bench.model.entries.values()
                       if bench.in_scope(entry, *scope)]
             bench.log.info("mass cancel scope %d index %d at cycle %d over %d orders, %d idle", scope[0], scope[1],
                            bench.cycle, len(states), states.count((0, False)))
         if scope is not None and not bench.mc_scope:
+            # Skip orders sent before the command, which may still land behind the walker
+            left = set(bench.model.scope_keys(*scope)) - in_flight
+            bench.check(not left, f"mass cancel scope {scope} done in {bench.mc_done_cycles[-1]} with {left} open")
+            bench.log.info("mass cancel scope %d index %d done in cycle %d", scope[0], scope[1],
+                           bench.mc_done_cycles[-1])
             done += 1
             scope = None
         if rng.random() < 0.01:
@@ -887,15 +991,24 @@ async def test_random_mass_cancel(dut):
     await bench.run_until_idle()
     bench.log.info("%d mass cancels finished, %d generated cancels, %d order slots, %d matches",
                    done, len(bench.gc_pushes), bench.stats["orders"], bench.stats["matches"])
-    # A last mass cancel on a quiet table leaves no order of its scope idle
+
+    # Empty the table with a last global mass cancel, accepting every request
     bench.gc_room = 15
     bench.mass_cancel(3, 0)
-    for _ in range(8):
-        await bench.step(bench.num_orders)
-        if bench.mc_done_cycles and bench.mc_scope is None:
+    done_count = len(bench.mc_done_cycles)
+    for _ in range(8 * bench.num_orders):
+        if not bench.matches and bench.match_active is None and not bench.pending_results:
+            pending = [(key, entry.pending) for key, entry in bench.model.entries.items() if entry.pending]
+            if pending:
+                bench.send_match(PENDING_ANSWERS[pending[0][1]][0], pending[0][0])
+        await bench.step()
+        if len(bench.mc_done_cycles) > done_count:
             break
-    idle = [key for key, entry in bench.model.entries.items() if entry.pending == 0 and not entry.closed]
-    bench.check(not idle, f"open idle orders after a global mass cancel: {idle}")
+    await bench.run_until_idle()
+    last = bench.mc_done_cycles[done_count:]
+    bench.check(last and not bench.model.entries,
+                f"last global mass cancel: mc_done {last}, left {list(bench.model.entries)}")
+    bench.log.info("last global mass cancel done in cycle %s", last)
     bench.check(done > 0, "no mass cancel ran")
     bench.scan_tables()
     bench.finish()
