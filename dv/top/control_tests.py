@@ -145,7 +145,14 @@ async def mass_cancel_load(dut):
     await tb.drain()
 
     # Start the mass cancel, then keep other accounts at line rate while its cancels leave
+    # The answering exchange takes over the resting orders and the s_fb numbering,
+    # so that it answers every generated cancel
     answering = Exchange(tb, tb.rng, reject_new=1.0, delay=(20, 60))
+    for order in resting:
+        book = ExchangeOrder(order)
+        book.acked = True
+        answering.book[(order.session, order.clord)] = book
+    answering.seq = exchange.seq
     state = {"busy": True}
 
     async def traffic():

@@ -515,3 +515,38 @@ async def feedback_gaps(dut):
 
     await tb.read_state(config)
     tb.finish()
+
+
+@cocotb.test()
+async def table_read_unused_words(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=93)
+    client = Client(tb, tb.rng)
+
+    # Put one open order in place so the position entry exists
+    client.send(client.new(1, 1, msg.BUY, 30, 10))
+    await tb.drain()
+
+    # Read one entry of every table with fewer than eight data words
+    reads = [
+        (msg.TBL_SESSION, 1, 0, 2),
+        (msg.TBL_INSTRUMENT, 1, 0, 4),
+        (msg.TBL_INBOUND_SEQ, 1, 0, 1),
+        (msg.TBL_FEEDBACK_SEQ, 1, 0, 1),
+        (msg.TBL_THROTTLE, 1, 0, 2),
+        (msg.TBL_EXCHANGE_SEQ, 1, 0, 1),
+        (msg.TBL_CLIENT_SEQ, 1, 0, 1),
+        (msg.TBL_POSITION, 1, 1, 6),
+    ]
+    for table, index, key, used in reads:
+        # Fill the window with a marker first, so a word the read leaves alone shows
+        for word in range(8):
+            await tb.write(msg.REG_TBL_DATA + 4 * word, 0xA5A50000 + word)
+        tb.tbl_data = [None] * 8
+        status, words = await tb.table_read(table, index, key=key)
+        tb.log.info("table %d entry %d: status %d, words %s", table, index, status, [hex(w) for w in words])
+        assert status == msg.STATUS_OK, f"read of table {table} returned status {status}"
+        assert words[used:] == [0] * (8 - used), f"table {table}: words past {used} are {words[used:]}"
+
+    await tb.read_state(config)
+    tb.finish()

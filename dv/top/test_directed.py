@@ -24,6 +24,7 @@ CASES = [
     ("directed_tests", "host_index_errors", "min", None),
     ("directed_tests", "overfill", "min", None),
     ("directed_tests", "feedback_gaps", "min", None),
+    ("directed_tests", "table_read_unused_words", "min", None),
 ]
 
 

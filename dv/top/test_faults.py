@@ -20,7 +20,6 @@ SIZES = {
 
 QUEUE_SCRUB = "the free-slot list and the age queue are never scrubbed; sibling bank corrections count once"
 SIBLING_COUNT = "errors corrected together in sibling key or position banks add one to CNT_ECC_SINGLE"
-EARLY_DONE = "MC_STATUS clears while generated cancels are still unanswered by the exchange"
 
 # (module, cocotb test, build, expected-failure reason or None, slow)
 CASES = [
@@ -33,7 +32,7 @@ CASES = [
     ("host_tests", "double_swap", "min", None, False),
     ("host_tests", "host_write_vs_scrub", "min", None, False),
     ("host_tests", "mass_cancel_load", "min", None, False),
-    ("host_tests", "mass_cancel_late_answers", "min", EARLY_DONE, False),
+    ("host_tests", "mass_cancel_late_answers", "min", None, False),
     ("host_tests", "unsolicited_cancel", "min", None, False),
     ("fault_tests", "scrub_period", "max", QUEUE_SCRUB, True),
 ]
