@@ -12,6 +12,7 @@ is reported as such and counts as neither.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -166,9 +167,11 @@ def run(args):
     if not rows:
         print("mutants: no row enabled")
         return 0
-    results = {}
-    for row in rows:
-        results[row["id"]] = run_one(row)
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+    print(f"mutants: {len(rows)} rows, {jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        verdicts = pool.map(run_one, rows)
+        results = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
     killed = sum(1 for r in results.values() if r == "killed")
     survived = [i for i, r in results.items() if r == "survived"]
     broken = [i for i, r in results.items() if r in ("gone", "no-build")]
@@ -226,6 +229,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
     p_run.add_argument("--ids", default="")
+    p_run.add_argument("--jobs", type=int, default=0, help="mutants run at once (default: half the cores)")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -27,33 +27,34 @@ ASAP7 with its SRAM macros.
 
 - Two AXI4-Stream inputs (client orders, exchange feedback) and two outputs
   (to the exchange, to clients), 64 bits wide, and an APB4 host port.
-- First beat in to first beat out in exactly 24 cycles for every message
-  whenever the output is ready, with admission by output window.
+- First beat in to first beat out in exactly 24 cycles whenever the output
+  is ready, with admission by output window on both output streams.
 - One 64-byte message every 8 cycles on both inputs at once.
-- Framing, length, type, version, `tkeep` and sequence checks, with one
-  reject per malformed frame; frames with a `tvalid` gap are replayed.
-- Session, instrument and account limit tables in two banks with hitless
-  swap and a copy back to the shadow bank.
-- Price collar, maximum quantity and notional (a three-stage 32x32
+- Framing, length, type, version, `tkeep` and sequence checks with one reject
+  per malformed frame; a frame with a `tvalid` gap is replayed as a new slot.
+- Session, instrument and account limit tables in two banks, with hitless
+  swap and a copy of the new active bank back into the shadow bank.
+- Price collar, maximum quantity and notional (three-stage 32x32
   multiplier), restricted list, per-session token bucket, and session,
   account and global kill.
-- Per-account open and executed notional per side, and a hashed two-bank
-  position table, with read-modify-write pipelines that forward every update
-  exactly once.
+- Open and executed notional per account and side, and a two-bank hashed
+  position table, in read-modify-write pipelines that forward every update
+  exactly once and carry poison with every value.
 - A four-bank hashed open-order table with duplicate detection, one pending
   request per order, closed orders, and exact release arithmetic for acks,
-  fills, cancel-acks and rejects.
+  fills, cancel-acks (the exchange's own and answers to the gate's) and
+  rejects.
 - Outbound sequence numbers stamped per session and stream.
-- SECDED on every table word, scrubbers, poison carried through forwarding,
-  an age queue for unanswered requests, fail-closed reject-new with an error
-  log, snapshot and restore with a delta tracker, and a recovery command.
+- SECDED on every table word, scrubbers, an age queue for unanswered
+  requests, fail-closed reject-new with a 16-entry error log, snapshot and
+  restore with a delta tracker, and a recovery command.
 - Mass cancel by session, account or global scope.
+- A C register header, [sw/ptr_regs.h](sw/ptr_regs.h).
 
-The specification is in [doc/interface.rst](doc/interface.rst), the units
-and their timing in [doc/microarchitecture.rst](doc/microarchitecture.rst),
+The specification is [doc/interface.rst](doc/interface.rst). The units and
+their timing are in [doc/microarchitecture.rst](doc/microarchitecture.rst),
 the tests in [doc/verification_plan.rst](doc/verification_plan.rst) and the
-design review in [doc/design_review.rst](doc/design_review.rst). Software
-uses [sw/ptr_regs.h](sw/ptr_regs.h).
+design review in [doc/design_review.rst](doc/design_review.rst).
 
 ## Building and testing
 
@@ -64,20 +65,52 @@ and the packages in `dv/requirements.txt`. The test command is:
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on the default and the
-smallest build), `make test` (every unit and top-level cocotb test, with
-assertions on) and `make elab` (Yosys finds no latch, combinational loop,
-undriven or multiply driven net). Outside CI, `make model` model-checks the
-Murphi models in `formal/murphi` (Debian package `rumur`), and `make synth`
-synthesizes the full-size design with the OpenROAD flow and times it at the
-slow corner.
+It runs `make lint` (Verilator `-Wall` and slang on the default and the
+smallest build), `make test` (every unit and top-level cocotb test with the
+bound assertions on, in parallel), `make elab` (Yosys finds no latch,
+combinational loop, undriven or multiply driven net) and `make mutants` (the
+RTL mutants enabled in `dv/mutants.tsv`, each applied to a copy of `rtl/` and
+run against its test).
+
+Other targets run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make scrub` | Measures the scrub period of every table at the default sizes |
+| `make formal` | SymbiYosys proofs at small sizes (`formal/`) |
+| `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
+| `make synth` | Synthesizes the full-size design with the OpenROAD flow and times it at the slow corner |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, first beat in to first beat out, egress ready | 24 cycles, zero variation | to be measured | `make test` |
+| Latency, first beat in to first beat out, egress ready | 24 cycles, no variation | 24 cycles on every outcome whose stream was ready (min 24, max 24 in `line_rate_random` and `mass_cancel_load`) | `make test` |
+| Throughput | One 64-byte message per 8 cycles on both inputs at once | Admission gap 8 cycles at line rate; `feedback_full_rate` runs both inputs at full rate with exact exposure | `make test` |
+| Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout | `make test` |
+| Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
+| Scrub period | Every entry within 2^20 cycles at full load | 81,939 cycles for the slowest scrubbed table (instrument), but the free-slot list and the age queue are not scrubbed | `make scrub` |
+| Cells after synthesis, default sizes | — | 363,561 standard cells and 370 `fakeram7_2048x39` macros | `make synth` |
+| Worst setup slack at the slow corner, 2.56 ns | ≥ 0 | +344 ps after pre-placement fan-out buffering (−3,187 ps with the unbuffered synthesis netlist); no placement or wires | `make synth` |
 
 ## Known issues
 
-- To be completed.
+- The free-slot list and the age queue are never scrubbed, so the scrub
+  target is missed for those two tables (`scrub_period[max]` fails).
+- `CNT_ECC_SINGLE` counts one event when the scrubber corrects the same
+  index of several key or position banks in one op (`ecc_count_per_word[min]`
+  fails).
+- An uncorrectable error in a per-session sequence table puts the global
+  scope into reject-new, because those tables do not know the account.
+- Mutants: see `dv/mutants.tsv`. Rows marked `in_ci no` survived their tests
+  and have neither a new test nor an equivalence proof yet.
+- The layout flow (`make pnr`), the coverage target and the gate-level
+  simulation of the synthesized netlist are not built yet. Timing so far is
+  post-synthesis only.
+- Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
+  empty.
+- A mass cancel stays busy for as long as the exchange leaves one of its
+  cancels unanswered; the age fault is raised but the order is kept until
+  the host invalidates it.
+- Order-key ways with an uncorrectable error stay in use until reset, and an
+  order whose key words are uncorrectable cannot be invalidated.
