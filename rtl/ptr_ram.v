@@ -25,7 +25,8 @@ module ptr_ram #(
 
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flop
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      // Keep the storage visible to testbench backdoor access
+      reg [WIDTH-1:0] mem[0:DEPTH-1]  /*verilator public_flat_rw*/;
       reg [WIDTH-1:0] rdata_reg;
 
       // Write or read one word

@@ -95,8 +95,12 @@ def run_cocotb(
     module_dir = str(Path(test_module).parent) if os.sep in str(test_module) else None
     # The cocotb runner hands the simulator this process's sys.path as its
     # PYTHONPATH, so the test's own folders go there.
+    # The test's own folder goes first, because two folders can hold test
+    # modules of the same name and one pytest worker runs tests of both.
     for folder in (str(ROOT), str(DV), module_dir):
-        if folder and folder not in sys.path:
+        if folder:
+            if folder in sys.path:
+                sys.path.remove(folder)
             sys.path.insert(0, folder)
     results = runner.test(
         test_module=Path(test_module).stem if module_dir else test_module,

@@ -26,4 +26,4 @@ SOURCES = [
 
 @pytest.mark.parametrize("group", ["ram", "secded", "stream", "mul", "bus"])
 def test_prim(group):
-    run_cocotb("prim", "prim_harness", SOURCES, str(HERE / f"{group}_tests.py"), sva=False)
+    run_cocotb("prim", "prim_harness", SOURCES, str(HERE / f"{group}_tests.py"), sva=False, public_all=True)
