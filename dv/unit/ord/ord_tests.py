@@ -2,6 +2,7 @@
 
 import os
 import random
+from collections import deque
 
 import cocotb
 
@@ -1078,4 +1079,139 @@ async def test_age_lost(dut):
     lost = bench.faults_of(CAUSE_AGE_LOST, TBL_AGE, start)
     bench.check(len(lost) == 1 and lost[0].global_scope, f"full-queue events {lost}")
     bench.log.info("queue of %d entries full after %d more pushes: %s", depth, depth - queued, lost)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_list_scrub(dut):
+    """The free-slot list and age queue scrubbers correct single-bit errors and drop only live double-bit words."""
+    bench = await new_bench(dut)
+    scrub_interval = 16
+    free_depth = bench.num_orders
+    age_depth = bench.num_orders // 2
+    bench.age_timeout = 1 << 20
+
+    # Hold a backlog of unanswered new orders, so the age queue head waits
+    # on its first entry and every later entry stays in the RAM.
+    backlog = [(31, 90000 + index) for index in range(256)]
+    for key in backlog:
+        bench.send_order(OPK_NEW, key, account=5)
+        await bench.step(8)
+    await bench.run_until_idle()
+    start = bench.cycle
+    scrubbed = (start - bench.init_done_cycle) // scrub_interval
+    bench.log.info("backlog of %d orders open at cycle %d, scrub pointers near word %d", len(backlog), start,
+                   scrubbed)
+
+    # Plant errors ahead of and behind the scrub pointers, in live and dead words
+    free_live = len(backlog) + 2
+    plants = [
+        ("free", 1000, [5], True),
+        ("free", 3000, [30], True),
+        ("free", 240, [0], False),
+        ("free", 1100, [3, 9], True),
+        ("free", 250, [1, 33], False),
+        ("age", 200, [7], True),
+        ("age", 10, [36], True),
+        ("age", 1, [12], False),
+        ("age", 1500, [2], False),
+        ("age", 230, [4, 20], True),
+        ("age", 1800, [6, 21], False),
+    ]
+    original = {}
+    for table, address, bits, live in plants:
+        ram = bench.free_ram() if table == "free" else bench.age_ram()
+        original[(table, address)] = bench.macro_word(ram, address, 0).value.to_unsigned()
+        await bench.flip(ram, address, 0, bits)
+        expected_live = free_live <= address if table == "free" else 2 <= address < len(backlog)
+        assert expected_live == live, f"{table} word {address} planted as live={live}"
+    bench.log.info("planted %d errors at cycle %d", len(plants), bench.cycle)
+
+    # Read a corrected word back soon after its event, before traffic reuses it
+    corrected = {}
+
+    def read_back(cycle):
+        for table, address, bits, _ in plants:
+            if len(bits) != 1 or (table, address) in corrected:
+                continue
+            code = TBL_FREE_LIST if table == "free" else TBL_AGE
+            events = [f for f in bench.faults_of(CAUSE_ECC_SINGLE, code, start) if f.entry == address]
+            if events and cycle >= events[0].cycle + 16:
+                ram = bench.free_ram() if table == "free" else bench.age_ram()
+                corrected[(table, address)] = bench.macro_word(ram, address, 0).value.to_unsigned()
+
+    # Run orders and matches at the rated load, one in four orders accepted
+    # so the held age queue does not fill within the run.
+    serial = 0
+    open_orders = deque()
+    answered = False
+    end = start + free_depth * scrub_interval + 2000
+    while bench.cycle < end:
+        if bench.next_c0 <= bench.cycle + 4:
+            serial += 1
+            key = (32 + serial % 8, 100000 + serial)
+            accept = serial % 4 == 0
+            bench.send_order(OPK_NEW, key, account=6, quantity=10, accept=accept)
+            if accept:
+                open_orders.append([key, MK_ACK_NEW])
+        if not answered and bench.cycle >= start + age_depth * scrub_interval + 1000:
+            # Answer the backlog except the order whose age word was lost
+            answered = True
+            for index, key in enumerate(backlog):
+                if index != 230:
+                    bench.send_match(MK_ACK_NEW, key)
+            bench.log.info("backlog answered from cycle %d", bench.cycle)
+        if not bench.matches and bench.match_active is None and bench.cycle % 8 == 0:
+            if open_orders and bench.model.entries.get(open_orders[0][0]) is not None:
+                key, kind = open_orders.popleft()
+                if kind == MK_ACK_NEW:
+                    bench.send_match(MK_ACK_NEW, key)
+                    open_orders.append([key, MK_FILL])
+                else:
+                    bench.send_match(MK_FILL, key, 10)
+            else:
+                bench.send_match(MK_FILL, (40, bench.cycle), 1)
+        await bench.step()
+        read_back(bench.cycle)
+        if (bench.cycle - start) % 8192 == 0:
+            bench.log.info("cycle %d: %d order slots, %d matches, %d open orders, %d fault events",
+                           bench.cycle, bench.stats["orders"], bench.stats["matches"], len(bench.model.entries),
+                           len(bench.faults))
+    await bench.run_until_idle()
+
+    # Check each planted error against its fault event and the stored word
+    for table, address, bits, live in plants:
+        code = TBL_FREE_LIST if table == "free" else TBL_AGE
+        depth = free_depth if table == "free" else age_depth
+        events = [f for f in bench.faults if f.table == code and f.entry == address and f.cycle >= start]
+        if len(bits) == 1:
+            single = [f for f in events if f.cause == CAUSE_ECC_SINGLE]
+            bench.check(single and single[0].cycle <= start + depth * scrub_interval + 64,
+                        f"{table} word {address}: single-bit events {single}")
+            word = corrected.get((table, address))
+            bench.check(word == original[(table, address)],
+                        f"{table} word {address} read back as {word}, was {original[(table, address)]:#x}")
+            bench.log.info("%s word %d corrected, event in cycle %s", table, address,
+                           single[0].cycle if single else None)
+        else:
+            cause = CAUSE_SLOT_LOST if table == "free" else CAUSE_AGE_LOST
+            lost = [f for f in events if f.cause == cause]
+            if live:
+                bench.check(len(lost) == 1 and lost[0].cycle <= start + depth * scrub_interval + 64,
+                            f"{table} word {address} live double-bit events {events}")
+            else:
+                bench.check(not events, f"{table} word {address} dead double-bit events {events}")
+            bench.log.info("%s word %d double-bit (live %s): events %s", table, address, live, events)
+
+    # Nothing else is lost or reported
+    planted = {(TBL_FREE_LIST if table == "free" else TBL_AGE, address) for table, address, _, _ in plants}
+    stray = [f for f in bench.faults if f.cycle >= start and f.cause != CAUSE_AGE_EXPIRED and
+             (f.table, f.entry) not in planted]
+    bench.check(not stray, f"unexpected fault events {stray}")
+    bench.check(len(bench.faults_of(CAUSE_SLOT_LOST, since=start)) == 1, "slot-lost events other than word 1100")
+    bench.check(len(bench.faults_of(CAUSE_AGE_LOST, since=start)) == 1, "age-lost events other than word 230")
+    bench.check(not bench.faults_of(CAUSE_AGE_EXPIRED, since=start), "age expiry during the run")
+    bench.log.info("%d order slots, %d matches, %d open orders at the end", bench.stats["orders"],
+                   bench.stats["matches"], len(bench.model.entries))
+    bench.scan_tables()
     bench.finish()

@@ -47,6 +47,7 @@ CORE_TESTS = [
     "test_random_mass_cancel",
     "test_reset_in_traffic",
     "test_age_lost",
+    "test_list_scrub",
 ]
 
 SIZES = {
