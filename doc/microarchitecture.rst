@@ -400,6 +400,37 @@ are read and written in one access across parallel macros.
      - 32,768 and 16,384
      - 1
 
+Scrub
+-----
+
+Every table has a scrubber that reads one entry at a time in cycles its
+table leaves free, corrects a single-bit error by writing the entry back
+through the table's one ordered write path, and handles a double-bit error
+as the specification's error table says. A write-back is dropped when a
+newer write to the same entry comes first, so a scrubber never restores an
+older value. The paces below are set in the RTL, so that a pass at the
+default sizes stays far inside 2^20 cycles under full traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Pace
+   * - Session, instrument, account (both banks)
+     - One read per table every 4 cycles, alternating banks
+   * - Inbound, feedback, exchange and client sequence; throttle
+     - One entry every 64 cycles or less
+   * - Exposure, position
+     - One op per table every 16 cycles, in spare op slots
+   * - Order data and key buckets
+     - The walker, in spare op slots
+   * - Free-slot list, age queue
+     - One word every 16 cycles, in idle RAM cycles; a double-bit error in a
+       live word is written back as a lost marker that the head skips
+
+``make scrub`` measures the time to correct an error planted at the end of
+every table and bank at the default sizes.
+
 Backdoor paths
 --------------
 
