@@ -439,7 +439,8 @@ microarchitecture document.
    * - ``scrub_period[max]``
      - One error at the end of every table and bank, ``m_client`` held and
        feedback at full rate; every error corrected within 2^20 cycles.
-       Run by ``make scrub``, outside CI (expected to fail, see the README)
+       Run by ``make scrub``, outside CI (expected to fail on its error
+       count, see the README)
    * - ``irq_status[min]``
      - ``IRQ_STATUS`` write-one-to-clear, ``irq`` as the OR of enabled bits,
        error log cause, table, global bit and pop

@@ -18,7 +18,6 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-QUEUE_SCRUB = "the free-slot list and the age queue are never scrubbed; sibling bank corrections count once"
 SIBLING_COUNT = "errors corrected together in sibling key or position banks add one to CNT_ECC_SINGLE"
 
 # (module, cocotb test, build, expected-failure reason or None, slow)
@@ -34,7 +33,7 @@ CASES = [
     ("host_tests", "mass_cancel_load", "min", None, False),
     ("host_tests", "mass_cancel_late_answers", "min", None, False),
     ("host_tests", "unsolicited_cancel", "min", None, False),
-    ("fault_tests", "scrub_period", "max", QUEUE_SCRUB, True),
+    ("fault_tests", "scrub_period", "max", SIBLING_COUNT, True),
 ]
 
 

@@ -89,17 +89,16 @@ Other targets run outside CI:
 | Throughput | One 64-byte message per 8 cycles on both inputs at once | Admission gap 8 cycles at line rate; `feedback_full_rate` runs both inputs at full rate with exact exposure | `make test` |
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
-| Scrub period | Every entry within 2^20 cycles at full load | 81,939 cycles for the slowest scrubbed table (instrument), but the free-slot list and the age queue are not scrubbed | `make scrub` |
+| Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table | `make scrub` |
 | Cells after synthesis, default sizes | — | 363,561 standard cells and 370 `fakeram7_2048x39` macros | `make synth` |
 | Worst setup slack at the slow corner, 2.56 ns | ≥ 0 | +344 ps after pre-placement fan-out buffering (−3,187 ps with the unbuffered synthesis netlist); no placement or wires | `make synth` |
 
 ## Known issues
 
-- The free-slot list and the age queue are never scrubbed, so the scrub
-  target is missed for those two tables (`scrub_period[max]` fails).
-- `CNT_ECC_SINGLE` counts one event when the scrubber corrects the same
-  index of several key or position banks in one op (`ecc_count_per_word[min]`
-  fails).
+- `CNT_ECC_SINGLE` counts one event when one op corrects the same index of
+  several key or position banks (`ecc_count_per_word[min]` fails, and so does
+  the count check at the end of `scrub_period[max]`, whose times all meet
+  the target).
 - An uncorrectable error in a per-session sequence table puts the global
   scope into reject-new, because those tables do not know the account.
 - Mutants: see `dv/mutants.tsv`. Rows marked `in_ci no` survived their tests
