@@ -6,7 +6,7 @@ MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
 
-.PHONY: lint elab test scrub model ci synth mutants
+.PHONY: lint elab test scrub model ci synth mutants formal
 
 # Lint the default and minimum-size builds
 lint:
@@ -32,6 +32,10 @@ model:
 # Run the mutants enabled in dv/mutants.tsv against their tests
 mutants:
 	python3 scripts/mutants.py run
+
+# Prove the formal properties at small sizes (outside CI)
+formal:
+	scripts/formal.sh build/formal
 
 # Checks run by continuous integration
 ci: lint test elab mutants

@@ -77,6 +77,7 @@ Other targets run outside CI:
 | Target | What it does |
 |---|---|
 | `make scrub` | Measures the scrub period of every table at the default sizes |
+| `make formal` | SymbiYosys proofs at small sizes of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list (exactly one outcome per slot, admission rules, nothing lost or duplicated, forwarding exactly once); egress order and timing and the free list are bounded (48, 72 and 40 cycles) |
 | `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
 | `make synth` | Synthesizes the full-size design with the OpenROAD flow and times it at the slow corner |
 
@@ -102,10 +103,12 @@ Other targets run outside CI:
   scope into reject-new, because those tables do not know the account.
 - Mutants: see `dv/mutants.tsv`. Rows marked `in_ci no` survived their tests
   and have neither a new test nor an equivalence proof yet.
-- The layout flow (`make pnr`), the coverage target, the SymbiYosys proofs
-  of forwarding and exactly-once outcome, and the gate-level simulation of
-  the synthesized netlist are not built yet. Timing so far is post-synthesis
-  only, before placement.
+- The layout flow (`make pnr`), the coverage target and the gate-level
+  simulation of the synthesized netlist are not built yet, and `make formal`
+  is not yet part of CI. The formal properties' simulation binds
+  (`dv/sva/bind_formal.sv`) are not yet listed in `dv/sva/sva.f`, so
+  simulation does not check them. Timing so far is post-synthesis only,
+  before placement.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
