@@ -101,8 +101,11 @@ Other targets run outside CI:
   the target).
 - An uncorrectable error in a per-session sequence table puts the global
   scope into reject-new, because those tables do not know the account.
-- Mutants: see `dv/mutants.tsv`. Rows marked `in_ci no` survived their tests
-  and have neither a new test nor an equivalence proof yet.
+- Mutants: see `dv/mutants.tsv`. Seven survivors (1, 3, 7, 8, 12, 20, 29)
+  are proved equivalent by eqy (`scripts/eqy.sh`, outside CI; 1 and 7 only
+  under the host-request and phase rules of `ptr_top`). Three (21, 27, 28)
+  survived and have neither a new test nor a proof yet; 27 changes the data
+  of a refused feedback-sequence read, which the specification leaves open.
 - The layout flow (`make pnr`), the coverage target and the gate-level
   simulation of the synthesized netlist are not built yet, and `make formal`
   is not yet part of CI. The formal properties' simulation binds
