@@ -17,7 +17,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top ptr_free_formal -I . ptr_defs.vh ptr_fifo.v ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_ord_free.v ptr_formal_props.sv ptr_free_formal.sv
+read_slang --top ptr_free_formal -I . ptr_defs.vh ptr_fifo.v ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_ord_scrub.v ptr_ord_free.v ptr_formal_props.sv ptr_free_formal.sv
 prep -top ptr_free_formal
 flatten
 memory_map
@@ -29,6 +29,7 @@ opt -fast
 ../rtl/ptr_ram.v
 ../rtl/ptr_secded_enc.v
 ../rtl/ptr_secded_dec.v
+../rtl/ptr_ord_scrub.v
 ../rtl/ptr_ord_free.v
 ../dv/sva/ptr_formal_props.sv
 ptr_free_formal.sv

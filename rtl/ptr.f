@@ -21,9 +21,14 @@ rtl/ptr_ord_record.v
 rtl/ptr_ord_check.v
 rtl/ptr_ord_update.v
 rtl/ptr_ord_free.v
+rtl/ptr_ord_scrub.v
 rtl/ptr_ord_age.v
 rtl/ptr_ord_faults.v
 rtl/ptr_ord_pipe.v
+rtl/ptr_ord_track.v
+rtl/ptr_ord_host.v
+rtl/ptr_ord_walk.v
+rtl/ptr_ord_key_errors.v
 rtl/ptr_ord.v
 rtl/ptr_fb_seq.v
 rtl/ptr_fb_faults.v

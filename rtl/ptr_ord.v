@@ -97,9 +97,7 @@ module ptr_ord #(
   localparam RECORDS = 5;
   localparam FAULT_SOURCES = 6;
   localparam [31:0] LAST_INDEX = NUM_ORDERS - 1;
-  localparam [31:0] ORDERS_VALUE = NUM_ORDERS;
   localparam [SLOT_W-1:0] LAST_SLOT = LAST_INDEX[SLOT_W-1:0];
-  localparam [SLOT_W:0] ALL_SLOTS = ORDERS_VALUE[SLOT_W:0];
 
   // Key records
   localparam [2:0] REC_ORDER0 = 3'd0;
@@ -116,29 +114,6 @@ module ptr_ord #(
   localparam [2:0] OP_HOST_CHECK = 3'd3;
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
-
-  // Order slot cycles, numbered from c0
-  localparam TRACK_W = 5;
-  localparam [TRACK_W-1:0] C_SLOT = `PTR_C_SLOT;
-  localparam [TRACK_W-1:0] C_KEY = 5'd2;
-  localparam [TRACK_W-1:0] C_HASH = 5'd3;
-  localparam [TRACK_W-1:0] C_LOOKUP = 5'd4;
-  localparam [TRACK_W-1:0] C_LOOKUP_LATE = 5'd6;
-  localparam [TRACK_W-1:0] C_ISSUE = `PTR_C_OP;
-  localparam [TRACK_W-1:0] C_COMMIT = `PTR_C_X2;
-
-  // Host command states
-  localparam [2:0] H_IDLE = 3'd0;
-  localparam [2:0] H_HOLD = 3'd1;
-  localparam [2:0] H_READ = 3'd2;
-  localparam [2:0] H_LOOKUP = 3'd3;
-  localparam [2:0] H_ISSUE = 3'd4;
-  localparam [2:0] H_DELETE = 3'd5;
-
-  // Host read masks of the internal fields
-  localparam STATE_VALID_BIT = 16;
-  localparam [WORD_W-1:0] STATE_MASK = 32'h001f_ffff;
-  localparam [WORD_W-1:0] INSTRUMENT_MASK = (32'd1 << INSTR_W) - 32'd1;
 
   wire read_cycle;
 
@@ -234,7 +209,7 @@ module ptr_ord #(
   wire [`PTR_FAULT_W-1:0] age_fault_head;
   wire [`PTR_FAULT_W-1:0] age_fault_read;
   wire [`PTR_FAULT_W-1:0] age_fault_push;
-  reg [`PTR_FAULT_W-1:0] key_fault_reg;
+  wire [`PTR_FAULT_W-1:0] key_fault;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FAULT_SOURCES-1:0] fault_dropped;
@@ -249,17 +224,12 @@ module ptr_ord #(
   wire unused_inputs = &{1'b0, fld_session[`PTR_RAW_SESSION_W-1:SESSION_W], host_req_key, host_req_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Order slot trackers, one per message in the c1 to c16 window
-  reg [1:0] track_active_reg;
-  reg [TRACK_W-1:0] track_age_reg[0:1];
-  reg [1:0] track_looked_reg;
-  reg [SESSION_W-1:0] track_session_reg[0:1];
-  reg [`PTR_CLORD_W-1:0] track_clord_reg[0:1];
-  reg [BANKS*BUCKET_W-1:0] track_bucket_reg[0:1];
-  reg track_next_reg;
-  wire [BANKS*BUCKET_W-1:0] track_hash[0:1];
+  // Order slot trackers
   wire [1:0] track_want_lookup;
   wire [1:0] track_issue_cycle;
+  wire [2*SESSION_W-1:0] track_session;
+  wire [2*`PTR_CLORD_W-1:0] track_clord;
+  wire [2*BANKS*BUCKET_W-1:0] track_bucket;
   wire [1:0] order_lookup;
   wire slot_start;
   wire order_track;
@@ -276,91 +246,46 @@ module ptr_ord #(
   wire match_issue;
 
   // Host path
-  reg [2:0] host_state_reg;
-  reg [`PTR_HOP_W-1:0] host_op_reg;
-  reg host_index_ok_reg;
-  reg [SLOT_W-1:0] host_slot_reg;
-  reg [SESSION_W-1:0] host_session_reg;
-  reg [`PTR_CLORD_W-1:0] host_clord_reg;
-  reg host_rsp_valid_reg;
-  reg [`PTR_HST_W-1:0] host_rsp_status_reg;
-  reg [`PTR_HOST_DATA_W-1:0] host_rsp_data_reg;
-  wire [BANKS*BUCKET_W-1:0] host_hash;
-  wire host_op_known;
-  wire host_command_ok;
-  wire host_start;
+  wire host_want_lookup;
   wire host_want_slot;
+  wire host_keyed;
+  wire host_read;
+  wire [SLOT_W-1:0] host_slot;
+  wire [SESSION_W-1:0] host_session;
+  wire [`PTR_CLORD_W-1:0] host_clord;
+  wire [BANKS*BUCKET_W-1:0] host_hash;
   wire host_issue;
   wire host_lookup;
-  wire [ENTRY_BITS-1:0] host_read_data;
 
   // Walker and mass cancel
-  reg [SLOT_W-1:0] walk_slot_reg;
-  reg [BUCKET_W-1:0] walk_bucket_reg;
-  reg mc_active_reg;
-  reg [`PTR_MC_SCOPE_W-1:0] mc_scope_reg;
-  reg [15:0] mc_index_reg;
-  reg mc_epoch_reg;
-  reg [SLOT_W:0] mc_visits_reg;
-  reg mc_leftover_reg;
-  reg mc_done_reg;
-  reg [2:0] gc_recent_reg;
-  wire [1:0] gc_recent;
+  wire [SLOT_W-1:0] walk_slot;
+  wire [BUCKET_W-1:0] walk_bucket;
+  wire mc_active;
+  wire mc_epoch;
+  wire [`PTR_MC_SCOPE_W-1:0] mc_scope_held;
+  wire [15:0] mc_index_held;
   wire walk_issue;
   wire walk_key;
   wire any_lookup_first;
-  reg [2:0] last_alloc_reg;
 
-  // Hash the sampled keys of both trackers
-  genvar slot_index;
-  generate
-    for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin : g_track
-      ptr_ord_hash #(
-          .SESSION_W(SESSION_W),
-          .BUCKET_W (BUCKET_W)
-      ) u_hash (
-          .session(track_session_reg[slot_index]),
-          .clord  (track_clord_reg[slot_index]),
-          .bucket (track_hash[slot_index])
-      );
-
-      assign track_want_lookup[slot_index] = track_active_reg[slot_index] && !track_looked_reg[slot_index] &&
-          ((track_age_reg[slot_index] == C_LOOKUP) || (track_age_reg[slot_index] == C_LOOKUP_LATE));
-      assign track_issue_cycle[slot_index] = track_active_reg[slot_index] && (track_age_reg[slot_index] == C_ISSUE);
-
-      // Follow the slot from c1 to its commit
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          track_active_reg[slot_index] <= 1'b0;
-          track_looked_reg[slot_index] <= 1'b0;
-          track_age_reg[slot_index] <= {TRACK_W{1'b0}};
-        end else if (slot_start && (track_next_reg == slot_index)) begin
-          track_active_reg[slot_index] <= 1'b1;
-          track_looked_reg[slot_index] <= 1'b0;
-          track_age_reg[slot_index] <= C_SLOT + 1'b1;
-        end else if (track_active_reg[slot_index]) begin
-          track_age_reg[slot_index] <= track_age_reg[slot_index] + 1'b1;
-          if (order_lookup[slot_index]) begin
-            track_looked_reg[slot_index] <= 1'b1;
-          end
-          if ((track_issue_cycle[slot_index] && !op_valid) || (track_age_reg[slot_index] == C_COMMIT)) begin
-            track_active_reg[slot_index] <= 1'b0;
-          end
-        end
-      end
-
-      // Sample the key in c2 and its buckets in c3
-      always @(posedge clk) begin
-        if (track_active_reg[slot_index] && (track_age_reg[slot_index] == C_KEY)) begin
-          track_session_reg[slot_index] <= fld_session[SESSION_W-1:0];
-          track_clord_reg[slot_index]   <= fld_clord;
-        end
-        if (track_active_reg[slot_index] && (track_age_reg[slot_index] == C_HASH)) begin
-          track_bucket_reg[slot_index] <= track_hash[slot_index];
-        end
-      end
-    end
-  endgenerate
+  // Follow each order slot to its lookup and commit
+  ptr_ord_track #(
+      .SESSION_W(SESSION_W),
+      .BUCKET_W (BUCKET_W)
+  ) u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_start(slot_start),
+      .fld_session(fld_session[SESSION_W-1:0]),
+      .fld_clord(fld_clord),
+      .op_valid(op_valid),
+      .order_lookup(order_lookup),
+      .track_want_lookup(track_want_lookup),
+      .track_issue_cycle(track_issue_cycle),
+      .track_session(track_session),
+      .track_clord(track_clord),
+      .track_bucket(track_bucket)
+  );
 
   assign slot_start = slot_valid && !slot_gen && init_done_reg;
   assign order_track = track_issue_cycle[1];
@@ -370,28 +295,15 @@ module ptr_ord #(
   assign order_lookup[0] = read_cycle && track_want_lookup[0] && !match_lookup;
   assign order_lookup[1] = read_cycle && track_want_lookup[1] && !match_lookup;
   assign any_lookup_first = match_lookup || (|order_lookup);
-  assign host_lookup = read_cycle && (host_state_reg == H_LOOKUP) && !rec_busy[REC_AUX] && !any_lookup_first;
+  assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first;
 
   // Data slot, read cycles: order, then match, then host, then walker
   assign match_issue = read_cycle && match_busy_reg && !op_valid;
-  assign host_op_known = (host_op_reg == `PTR_HOP_READ) || (host_op_reg == `PTR_HOP_INVALIDATE);
-  assign host_command_ok = host_op_known && host_index_ok_reg;
-  assign host_start = (host_state_reg == H_HOLD) && init_done_reg && host_command_ok;
-  assign host_want_slot = host_start || (host_state_reg == H_ISSUE);
   assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue;
   assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !host_want_slot;
-  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && (host_state_reg != H_LOOKUP);
+  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup;
 
   assign match_ready = match_issue;
-
-  // Hand each new order slot to the next tracker
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      track_next_reg <= 1'b0;
-    end else if (slot_start) begin
-      track_next_reg <= !track_next_reg;
-    end
-  end
 
   // Hold a feedback match from its lookup to its issue
   ptr_ord_hash #(
@@ -427,101 +339,37 @@ module ptr_ord #(
   end
 
   // Run host commands on the order table
-  ptr_ord_hash #(
-      .SESSION_W(SESSION_W),
-      .BUCKET_W (BUCKET_W)
-  ) u_host_hash (
-      .session(host_session_reg),
-      .clord  (host_clord_reg),
-      .bucket (host_hash)
+  ptr_ord_host #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .SESSION_W (SESSION_W),
+      .INSTR_W   (INSTR_W)
+  ) u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done_reg),
+      .host_req_valid(host_req_valid),
+      .host_req_table(host_req_table),
+      .host_req_op(host_req_op),
+      .host_req_index(host_req_index),
+      .want_lookup(host_want_lookup),
+      .host_lookup(host_lookup),
+      .want_slot(host_want_slot),
+      .host_issue(host_issue),
+      .issue_keyed(host_keyed),
+      .issue_read(host_read),
+      .issue_slot(host_slot),
+      .issue_session(host_session),
+      .issue_clord(host_clord),
+      .lookup_bucket(host_hash),
+      .host_done(host_done),
+      .host_deleted(host_deleted),
+      .host_poison(host_poison),
+      .host_poison_key(host_poison_key),
+      .host_entry(host_entry),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp_status(host_rsp_status),
+      .host_rsp_data(host_rsp_data)
   );
-
-  assign host_read_data = {
-    host_entry[ENTRY_BITS-1:3*WORD_W],
-    host_entry[2*WORD_W+:WORD_W] & INSTRUMENT_MASK,
-    host_entry[WORD_W+:WORD_W],
-    host_entry[0+:WORD_W] & STATE_MASK
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      host_state_reg <= H_IDLE;
-      host_rsp_valid_reg <= 1'b0;
-      host_rsp_status_reg <= `PTR_HST_OK;
-    end else begin
-      host_rsp_valid_reg <= 1'b0;
-      case (host_state_reg)
-        H_IDLE: begin
-          if (host_req_valid && (host_req_table == `PTR_TBL_ORDER)) begin
-            host_state_reg <= H_HOLD;
-          end
-        end
-        H_HOLD: begin
-          if (init_done_reg && !host_command_ok) begin
-            host_rsp_valid_reg <= 1'b1;
-            host_rsp_status_reg <= host_index_ok_reg ? `PTR_HST_BAD_COMMAND : `PTR_HST_BAD_INDEX;
-            host_state_reg <= H_IDLE;
-          end else if (host_issue) begin
-            host_state_reg <= H_READ;
-          end
-        end
-        H_READ: begin
-          if (host_done) begin
-            if (host_op_reg == `PTR_HOP_READ) begin
-              host_rsp_valid_reg <= 1'b1;
-              host_rsp_status_reg <= host_poison ? `PTR_HST_ECC : `PTR_HST_OK;
-              host_state_reg <= H_IDLE;
-            end else if (host_poison_key) begin
-              host_rsp_valid_reg <= 1'b1;
-              host_rsp_status_reg <= `PTR_HST_ECC;
-              host_state_reg <= H_IDLE;
-            end else if (!host_entry[STATE_VALID_BIT]) begin
-              host_rsp_valid_reg <= 1'b1;
-              host_rsp_status_reg <= `PTR_HST_NOT_FOUND;
-              host_state_reg <= H_IDLE;
-            end else begin
-              host_state_reg <= H_LOOKUP;
-            end
-          end
-        end
-        H_LOOKUP: begin
-          if (host_lookup) begin
-            host_state_reg <= H_ISSUE;
-          end
-        end
-        H_ISSUE: begin
-          if (host_issue) begin
-            host_state_reg <= H_DELETE;
-          end
-        end
-        H_DELETE: begin
-          if (host_done) begin
-            host_rsp_valid_reg <= 1'b1;
-            host_rsp_status_reg <= host_deleted ? `PTR_HST_OK : `PTR_HST_NOT_FOUND;
-            host_state_reg <= H_IDLE;
-          end
-        end
-        default: begin
-          host_state_reg <= H_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((host_state_reg == H_IDLE) && host_req_valid) begin
-      host_op_reg <= host_req_op;
-      host_index_ok_reg <= (host_req_index < ORDERS_VALUE[`PTR_HOST_INDEX_W-1:0]);
-      host_slot_reg <= host_req_index[SLOT_W-1:0];
-    end
-    if ((host_state_reg == H_READ) && host_done) begin
-      host_rsp_data_reg <= host_read_data;
-      host_session_reg <= host_entry[SESSION_W-1:0];
-      host_clord_reg <= host_entry[WORD_W+:WORD_W];
-    end else if ((host_state_reg == H_HOLD) || (host_state_reg == H_DELETE)) begin
-      host_rsp_data_reg <= {`PTR_HOST_DATA_W{1'b0}};
-    end
-  end
 
   // Start records on their lookups
   assign rec_alloc[REC_ORDER0] = order_lookup[0];
@@ -530,19 +378,9 @@ module ptr_ord #(
   assign rec_alloc[REC_MATCH1] = match_lookup && match_select_reg;
   assign rec_alloc[REC_AUX] = host_lookup || walk_key;
 
-  assign rec_alloc_bucket = {
-    host_lookup ? host_hash : {BANKS{walk_bucket_reg}},
-    match_hash,
-    match_hash,
-    track_bucket_reg[1],
-    track_bucket_reg[0]
-  };
-  assign rec_alloc_session = {
-    host_session_reg, match_session, match_session, track_session_reg[1], track_session_reg[0]
-  };
-  assign rec_alloc_clord = {
-    host_clord_reg, match_clord, match_clord, track_clord_reg[1], track_clord_reg[0]
-  };
+  assign rec_alloc_bucket = {host_lookup ? host_hash : {BANKS{walk_bucket}}, match_hash, match_hash, track_bucket};
+  assign rec_alloc_session = {host_session, match_session, match_session, track_session};
+  assign rec_alloc_clord = {host_clord, match_clord, match_clord, track_clord};
 
   assign rec_release[REC_ORDER0] = rec_commit[REC_ORDER0] || (track_issue_cycle[0] && !op_valid);
   assign rec_release[REC_ORDER1] = rec_commit[REC_ORDER1] || (track_issue_cycle[1] && !op_valid);
@@ -598,9 +436,9 @@ module ptr_ord #(
   // Read the key table for the lookup granted this cycle
   assign key_read_en = |rec_alloc;
   assign key_read_bucket = match_lookup ? match_hash :
-      order_lookup[0] ? track_bucket_reg[0] :
-      order_lookup[1] ? track_bucket_reg[1] :
-      host_lookup ? host_hash : {BANKS{walk_bucket_reg}};
+      order_lookup[0] ? track_bucket[0+:BANKS*BUCKET_W] :
+      order_lookup[1] ? track_bucket[BANKS*BUCKET_W+:BANKS*BUCKET_W] :
+      host_lookup ? host_hash : {BANKS{walk_bucket}};
 
   ptr_ord_keys #(
       .BUCKETS(BUCKETS)
@@ -638,73 +476,25 @@ module ptr_ord #(
     end
   end
 
-  // Report key table read errors of the record loaded this cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_alloc_reg <= REC_NONE;
-    end else begin
-      last_alloc_reg <= rec_alloc[REC_ORDER0] ? REC_ORDER0 :
-          rec_alloc[REC_ORDER1] ? REC_ORDER1 :
-          rec_alloc[REC_MATCH0] ? REC_MATCH0 :
-          rec_alloc[REC_MATCH1] ? REC_MATCH1 :
-          rec_alloc[REC_AUX] ? REC_AUX : REC_NONE;
-    end
-  end
-
-  reg [BANKS-1:0] load_single;
-  reg [BANKS-1:0] load_double;
-  reg [BANKS*BUCKET_W-1:0] load_bucket;
-  reg load_found;
-  wire load_has_double;
-  reg [1:0] load_bank;
-  integer bank_index;
-
-  always @(*) begin
-    load_single = {BANKS{1'b0}};
-    load_double = {BANKS{1'b0}};
-    load_bucket = {(BANKS * BUCKET_W) {1'b0}};
-    if (last_alloc_reg <= REC_AUX) begin
-      load_single = rec_load_single[last_alloc_reg*BANKS+:BANKS];
-      load_double = rec_load_double[last_alloc_reg*BANKS+:BANKS];
-      load_bucket = rec_bucket[last_alloc_reg*BANKS*BUCKET_W+:BANKS*BUCKET_W];
-    end
-    load_found = 1'b0;
-    load_bank  = 2'd0;
-    for (bank_index = BANKS - 1; bank_index >= 0; bank_index = bank_index - 1) begin
-      if ((load_double != {BANKS{1'b0}}) ? load_double[bank_index] : load_single[bank_index]) begin
-        load_found = 1'b1;
-        load_bank  = bank_index[1:0];
-      end
-    end
-  end
-
-  assign load_has_double = (load_double != {BANKS{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      key_fault_reg <= {`PTR_FAULT_W{1'b0}};
-    end else begin
-      key_fault_reg <= {`PTR_FAULT_W{1'b0}};
-      if (load_found) begin
-        key_fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        key_fault_reg[`PTR_FAULT_GLOBAL] <= load_has_double;
-        key_fault_reg[`PTR_FAULT_CAUSE] <= load_has_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
-        key_fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER_KEY;
-        key_fault_reg[`PTR_FAULT_ENTRY] <= {
-          {(`PTR_FAULT_ENTRY_W - BUCKET_W - 2) {1'b0}},
-          load_bank,
-          load_bucket[load_bank*BUCKET_W+:BUCKET_W]
-        };
-      end
-    end
-  end
+  // Report key table read errors
+  ptr_ord_key_errors #(
+      .BUCKET_W(BUCKET_W)
+  ) u_key_errors (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_alloc(rec_alloc),
+      .rec_load_single(rec_load_single),
+      .rec_load_double(rec_load_double),
+      .rec_bucket(rec_bucket),
+      .fault(key_fault)
+  );
 
   // Choose the op issued this cycle
   assign issue_valid = op_valid || match_issue || host_issue || walk_issue;
 
   always @(*) begin
     issue_op = OP_WALK;
-    issue_slot = walk_slot_reg;
+    issue_slot = walk_slot;
     issue_hit = 1'b0;
     issue_record = walk_key ? REC_AUX : REC_NONE;
     issue_session = {SESSION_W{1'b0}};
@@ -729,17 +519,17 @@ module ptr_ord #(
       issue_session = match_session_reg;
       issue_clord = match_clord_reg;
     end else if (host_issue) begin
-      issue_session = host_session_reg;
-      issue_clord   = host_clord_reg;
-      if (host_state_reg == H_ISSUE) begin
+      issue_session = host_session;
+      issue_clord   = host_clord;
+      if (host_keyed) begin
         issue_op = OP_HOST_DELETE;
         issue_record = REC_AUX;
         issue_slot = rec_hit_slot[REC_AUX*SLOT_W+:SLOT_W];
         issue_hit = rec_hit[REC_AUX];
       end else begin
-        issue_op = (host_op_reg == `PTR_HOP_READ) ? OP_HOST_READ : OP_HOST_CHECK;
+        issue_op = host_read ? OP_HOST_READ : OP_HOST_CHECK;
         issue_record = REC_NONE;
-        issue_slot = host_slot_reg;
+        issue_slot = host_slot;
       end
     end
   end
@@ -763,7 +553,7 @@ module ptr_ord #(
       .issue_slot(issue_slot),
       .issue_hit(issue_hit),
       .issue_record(issue_record),
-      .issue_epoch(mc_epoch_reg),
+      .issue_epoch(mc_epoch),
       .issue_session(issue_session),
       .issue_clord(issue_clord),
       .issue_order_kind(op_kind),
@@ -773,7 +563,7 @@ module ptr_ord #(
       .issue_price(op_price),
       .issue_quantity(match_issue ? match_quantity_reg : op_quantity),
       .issue_match_kind(match_kind_reg),
-      .issue_expected_slot(host_slot_reg),
+      .issue_expected_slot(host_slot),
       .check_record(check_record),
       .check_maybe(check_maybe),
       .check_full(check_full),
@@ -786,9 +576,9 @@ module ptr_ord #(
       .age_push_ok(age_push_ok),
       .age_push_index(age_push_index),
       .mark_room(mark_room),
-      .mc_active(mc_active_reg),
-      .mc_scope(mc_scope_reg),
-      .mc_index(mc_index_reg),
+      .mc_active(mc_active),
+      .mc_scope(mc_scope_held),
+      .mc_index(mc_index_held),
       .commit_record_valid(commit_record_valid),
       .commit_record(commit_record),
       .commit_insert(commit_insert),
@@ -873,71 +663,31 @@ module ptr_ord #(
       .fault_push(age_fault_push)
   );
 
-  // Walk every data slot and key bucket
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      walk_slot_reg   <= {SLOT_W{1'b0}};
-      walk_bucket_reg <= {BUCKET_W{1'b0}};
-    end else begin
-      if (walk_issue) begin
-        walk_slot_reg <= walk_slot_reg + 1'b1;
-      end
-      if (walk_key) begin
-        walk_bucket_reg <= walk_bucket_reg + 1'b1;
-      end
-    end
-  end
-
-  // Mark mass-cancel matches only while the egress queue has room.
-  // Pushes of the last three cycles may not show in gc_room yet.
-  assign gc_recent = {1'b0, gc_recent_reg[0]} + {1'b0, gc_recent_reg[1]} + {1'b0, gc_recent_reg[2]};
-  assign mark_room = (gc_room > {2'b00, gc_recent});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gc_recent_reg <= 3'b000;
-    end else begin
-      gc_recent_reg <= {gc_recent_reg[1:0], gc_push_valid};
-    end
-  end
-
-  // Count full walker passes of the mass cancel
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mc_active_reg <= 1'b0;
-      mc_epoch_reg <= 1'b0;
-      mc_visits_reg <= {(SLOT_W + 1) {1'b0}};
-      mc_leftover_reg <= 1'b0;
-      mc_done_reg <= 1'b0;
-    end else begin
-      mc_done_reg <= 1'b0;
-      if (mc_valid) begin
-        mc_active_reg <= 1'b1;
-        mc_epoch_reg <= !mc_epoch_reg;
-        mc_visits_reg <= {(SLOT_W + 1) {1'b0}};
-        mc_leftover_reg <= 1'b0;
-      end else if (mc_active_reg && walk_done && (walk_epoch == mc_epoch_reg)) begin
-        if (mc_visits_reg == ALL_SLOTS - 1'b1) begin
-          mc_visits_reg   <= {(SLOT_W + 1) {1'b0}};
-          mc_leftover_reg <= 1'b0;
-          if (!mc_leftover_reg && !walk_leftover) begin
-            mc_active_reg <= 1'b0;
-            mc_done_reg   <= 1'b1;
-          end
-        end else begin
-          mc_visits_reg   <= mc_visits_reg + 1'b1;
-          mc_leftover_reg <= mc_leftover_reg || walk_leftover;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mc_valid) begin
-      mc_scope_reg <= mc_scope;
-      mc_index_reg <= mc_index;
-    end
-  end
+  // Walk the table for scrub and mass cancel
+  ptr_ord_walk #(
+      .NUM_ORDERS(NUM_ORDERS)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_issue(walk_issue),
+      .walk_key(walk_key),
+      .walk_slot(walk_slot),
+      .walk_bucket(walk_bucket),
+      .mc_valid(mc_valid),
+      .mc_scope(mc_scope),
+      .mc_index(mc_index),
+      .mc_done(mc_done),
+      .mc_active(mc_active),
+      .mc_epoch(mc_epoch),
+      .mc_scope_held(mc_scope_held),
+      .mc_index_held(mc_index_held),
+      .walk_done(walk_done),
+      .walk_epoch(walk_epoch),
+      .walk_leftover(walk_leftover),
+      .gc_push_valid(gc_push_valid),
+      .gc_room(gc_room),
+      .mark_room(mark_room)
+  );
 
   // Queue the fault events of every source
   ptr_ord_faults #(
@@ -945,17 +695,11 @@ module ptr_ord #(
   ) u_faults (
       .clk(clk),
       .rst_n(rst_n),
-      .source_fault({
-        age_fault_push, age_fault_read, age_fault_head, free_fault, key_fault_reg, pipe_fault
-      }),
+      .source_fault({age_fault_push, age_fault_read, age_fault_head, free_fault, key_fault, pipe_fault}),
       .dropped(fault_dropped),
       .fault(fault)
   );
 
-  assign mc_done = mc_done_reg;
-  assign host_rsp_valid = host_rsp_valid_reg;
-  assign host_rsp_status = host_rsp_status_reg;
-  assign host_rsp_data = host_rsp_data_reg;
   assign init_done = init_done_reg;
 
 endmodule

@@ -46,9 +46,6 @@ module ptr_ord_age #(
   localparam [AGE_PTR_W-1:0] FULL_COUNT = DEPTH_VALUE[AGE_PTR_W-1:0];
   // Ages are measured on 21-bit stamps, so a longer timeout is cut to 2^20.
   localparam [STAMP_W-1:0] LONGEST_TIMEOUT = 21'h10_0000;
-  // Scrub one word every 16 cycles
-  localparam SCRUB_TIMER_W = 4;
-  localparam [SCRUB_TIMER_W-1:0] SCRUB_LAST_TICK = {SCRUB_TIMER_W{1'b1}};
   // A mark word holds only the answered bit, so an all-ones word is never a request.
   localparam [WORD_W-1:0] LOST_WORD = {WORD_W{1'b1}};
 
@@ -61,15 +58,6 @@ module ptr_ord_age #(
   reg inflight_reg;
   reg [AGE_PTR_W-1:0] inflight_index_reg;
   reg inflight_answered_reg;
-  reg inflight_skip_reg;
-  reg [SCRUB_TIMER_W-1:0] scrub_timer_reg;
-  reg scrub_due_reg;
-  reg [ADDR_W-1:0] scrub_index_reg;
-  reg scrub_inflight_reg;
-  reg scrub_live_reg;
-  reg write_back_reg;
-  reg write_back_lost_reg;
-  reg [WORD_W-1:0] write_back_word_reg;
   reg [1:0] head_valid_reg;
   reg [AGE_PTR_W-1:0] head_index_reg[0:1];
   reg [STAMP_W-1:0] head_stamp_reg[0:1];
@@ -98,15 +86,14 @@ module ptr_ord_age #(
   wire read_lost;
   wire read_skip;
   wire ram_idle;
-  wire [ADDR_W-1:0] scrub_offset;
   wire [AGE_PTR_W-1:0] live_span;
   wire scrub_read;
   wire scrub_write;
-  wire scrub_head_hit;
-  wire scrub_hit;
-  wire scrub_fix;
+  wire [ADDR_W-1:0] scrub_index;
+  wire [WORD_W-1:0] scrub_word;
+  wire scrub_corrected;
   wire scrub_lost;
-  wire scrub_done;
+  wire head_lost;
   wire [WORD_W-1:0] write_word;
   wire [STAMP_W-1:0] limit;
   wire [STAMP_W-1:0] head_age;
@@ -134,16 +121,14 @@ module ptr_ord_age #(
   assign ram_read = !init_write && read_cycle && (read_reg != tail_reg) && (head_count < 2'd2);
 
   assign ram_idle = !init_write && !ram_read && !write_pending_reg;
+  assign live_span = tail_reg - read_reg;
 
-  // Scrub one word in an idle cycle, then write it back in a later one
-  assign scrub_read = scrub_due_reg && ram_idle && !scrub_inflight_reg && !write_back_reg;
-  assign scrub_write = write_back_reg && ram_idle;
-
+  // Sweep, read ahead, push, mark or scrub the queue RAM
   assign ram_en = init_write || ram_read || write_pending_reg || scrub_read || scrub_write;
   assign ram_we = init_write || write_pending_reg || scrub_write;
   assign ram_addr = init_write ? init_index : write_pending_reg ? write_addr_reg :
-      ram_read ? read_reg[ADDR_W-1:0] : scrub_index_reg;
-  assign write_word = init_write ? {WORD_W{1'b0}} : scrub_write ? write_back_word_reg : write_word_reg;
+      ram_read ? read_reg[ADDR_W-1:0] : scrub_index;
+  assign write_word = init_write ? {WORD_W{1'b0}} : scrub_write ? scrub_word : write_word_reg;
 
   ptr_secded_enc u_enc (
       .data(write_word),
@@ -169,22 +154,36 @@ module ptr_ord_age #(
       .double_error(read_double)
   );
 
+  // Scrub in cycles the queue leaves idle
+  ptr_ord_scrub #(
+      .ADDR_W(ADDR_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_write(init_write),
+      .ram_idle(ram_idle),
+      .read_access(ram_read),
+      .read_addr(read_reg[ADDR_W-1:0]),
+      .write_access(write_pending_reg),
+      .write_addr(write_addr_reg),
+      .head(read_reg[ADDR_W-1:0]),
+      .live_count(live_span),
+      .read_word(read_word),
+      .read_single(read_single),
+      .read_double(read_double),
+      .scrub_read(scrub_read),
+      .scrub_write(scrub_write),
+      .scrub_index(scrub_index),
+      .scrub_word(scrub_word),
+      .scrub_corrected(scrub_corrected),
+      .scrub_lost(scrub_lost),
+      .head_lost(head_lost)
+  );
+
   // Skip a word the scrubber has already reported lost
-  assign read_skip = inflight_reg && (inflight_skip_reg || (!read_double && (read_word == LOST_WORD)));
+  assign read_skip = inflight_reg && (head_lost || (!read_double && (read_word == LOST_WORD)));
   assign arrive = inflight_reg && !read_double && !read_skip;
   assign read_lost = inflight_reg && read_double && !read_skip;
-
-  // Drop the scrub of a word that a read-ahead, push or mark reaches first
-  assign scrub_head_hit = ram_read && (read_reg[ADDR_W-1:0] == scrub_index_reg);
-  assign scrub_hit = scrub_head_hit || (write_pending_reg && (write_addr_reg == scrub_index_reg));
-
-  // Correct a single-bit error, and mark a live word lost on a double-bit one
-  assign scrub_fix = scrub_inflight_reg && read_single && !scrub_hit;
-  assign scrub_lost = scrub_inflight_reg && read_double && scrub_live_reg && !scrub_hit;
-  assign scrub_done = (scrub_inflight_reg && !scrub_fix && !scrub_lost) ||
-      (write_back_reg && (scrub_write || scrub_hit));
-  assign scrub_offset = scrub_index_reg - read_reg[ADDR_W-1:0];
-  assign live_span = tail_reg - read_reg;
 
   // Check the oldest request against the timeout
   assign limit = (age_timeout[31:STAMP_W-1] != {(32 - STAMP_W + 1) {1'b0}}) ? LONGEST_TIMEOUT :
@@ -231,45 +230,6 @@ module ptr_ord_age #(
       write_addr_reg <= mark_index[ADDR_W-1:0];
       write_word_reg <= {WORD_W{1'b0}};
       write_word_reg[ANSWERED_BIT] <= 1'b1;
-    end
-  end
-
-  // Pace the scrub and step through every word
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_timer_reg <= {SCRUB_TIMER_W{1'b0}};
-      scrub_due_reg <= 1'b0;
-      scrub_index_reg <= {ADDR_W{1'b0}};
-      scrub_inflight_reg <= 1'b0;
-      write_back_reg <= 1'b0;
-      write_back_lost_reg <= 1'b0;
-      inflight_skip_reg <= 1'b0;
-    end else begin
-      if (!init_write) begin
-        scrub_timer_reg <= scrub_timer_reg + 1'b1;
-      end
-      scrub_due_reg <= (!init_write && (scrub_timer_reg == SCRUB_LAST_TICK)) || (scrub_due_reg && !scrub_read);
-      scrub_inflight_reg <= scrub_read;
-      if (scrub_done) begin
-        scrub_index_reg <= scrub_index_reg + 1'b1;
-      end
-      if (scrub_fix || scrub_lost) begin
-        write_back_reg <= 1'b1;
-        write_back_lost_reg <= scrub_lost;
-      end else if (scrub_write || scrub_hit) begin
-        write_back_reg <= 1'b0;
-      end
-      inflight_skip_reg <= scrub_head_hit && write_back_reg && write_back_lost_reg;
-    end
-  end
-
-  // Judge liveness at the read, when a new entry can only appear with its write
-  always @(posedge clk) begin
-    if (scrub_read) begin
-      scrub_live_reg <= ({1'b0, scrub_offset} < live_span);
-    end
-    if (scrub_fix || scrub_lost) begin
-      write_back_word_reg <= scrub_lost ? LOST_WORD : read_word;
     end
   end
 
@@ -331,12 +291,12 @@ module ptr_ord_age #(
         fault_read_reg[`PTR_FAULT_CAUSE]  <= read_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_read_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
         fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, inflight_index_reg};
-      end else if (scrub_lost || (scrub_inflight_reg && read_single)) begin
+      end else if (scrub_lost || scrub_corrected) begin
         fault_read_reg[`PTR_FAULT_VALID]  <= 1'b1;
         fault_read_reg[`PTR_FAULT_GLOBAL] <= scrub_lost;
         fault_read_reg[`PTR_FAULT_CAUSE]  <= scrub_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_read_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
-        fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - ADDR_W) {1'b0}}, scrub_index_reg};
+        fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - ADDR_W) {1'b0}}, scrub_index};
       end
 
       if (push_lost) begin

@@ -34,9 +34,6 @@ module ptr_ord_free #(
   localparam [31:0] ORDERS_VALUE = NUM_ORDERS;
   localparam [SLOT_W-1:0] LAST_SLOT = LAST_INDEX[SLOT_W-1:0];
   localparam [SLOT_W:0] ALL_SLOTS = ORDERS_VALUE[SLOT_W:0];
-  // Scrub one word every 16 cycles
-  localparam SCRUB_TIMER_W = 4;
-  localparam [SCRUB_TIMER_W-1:0] SCRUB_LAST_TICK = {SCRUB_TIMER_W{1'b1}};
   // Every bit of this word is set, so it can never name a slot.
   localparam [WORD_W-1:0] LOST_WORD = {WORD_W{1'b1}};
 
@@ -48,15 +45,6 @@ module ptr_ord_free #(
   reg [SLOT_W-1:0] prefetch_slot_reg[0:1];
   reg inflight_reg;
   reg [SLOT_W-1:0] inflight_index_reg;
-  reg inflight_skip_reg;
-  reg [SCRUB_TIMER_W-1:0] scrub_timer_reg;
-  reg scrub_due_reg;
-  reg [SLOT_W-1:0] scrub_index_reg;
-  reg scrub_inflight_reg;
-  reg scrub_live_reg;
-  reg write_back_reg;
-  reg write_back_lost_reg;
-  reg [WORD_W-1:0] write_back_word_reg;
   reg [`PTR_FAULT_W-1:0] fault_reg;
 
   wire recycle_ready;
@@ -82,14 +70,13 @@ module ptr_ord_free #(
   wire lost;
   wire skip;
   wire ram_idle;
-  wire [SLOT_W-1:0] scrub_offset;
   wire scrub_read;
   wire scrub_write;
-  wire scrub_head_hit;
-  wire scrub_hit;
-  wire scrub_fix;
+  wire [SLOT_W-1:0] scrub_index;
+  wire [WORD_W-1:0] scrub_word;
+  wire scrub_corrected;
   wire scrub_lost;
-  wire scrub_done;
+  wire head_lost;
   wire [WORD_W-1:0] write_word;
 
   // Hold freshly freed slots
@@ -123,15 +110,12 @@ module ptr_ord_free #(
 
   assign ram_idle = !init_write && !ram_read && !ram_drain;
 
-  // Scrub one word in an idle cycle, then write it back in a later one
-  assign scrub_read = scrub_due_reg && ram_idle && !scrub_inflight_reg && !write_back_reg;
-  assign scrub_write = write_back_reg && ram_idle;
-
+  // Sweep, pop, push or scrub the list RAM
   assign ram_en = init_write || ram_read || ram_drain || scrub_read || scrub_write;
   assign ram_we = init_write || ram_drain || scrub_write;
-  assign ram_addr = init_write ? init_index : ram_drain ? tail_reg : ram_read ? head_reg : scrub_index_reg;
+  assign ram_addr = init_write ? init_index : ram_drain ? tail_reg : ram_read ? head_reg : scrub_index;
   assign write_word = {{(WORD_W - SLOT_W) {1'b0}}, init_write ? init_index : recycle_slot};
-  assign ram_wdata = scrub_write ? write_back_word_reg : write_word;
+  assign ram_wdata = scrub_write ? scrub_word : write_word;
 
   ptr_secded_enc u_enc (
       .data(ram_wdata),
@@ -158,23 +142,38 @@ module ptr_ord_free #(
       .double_error(read_double)
   );
 
+  // Scrub in cycles the list leaves idle
+  ptr_ord_scrub #(
+      .ADDR_W(SLOT_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_write(init_write),
+      .ram_idle(ram_idle),
+      .read_access(ram_read),
+      .read_addr(head_reg),
+      .write_access(ram_drain),
+      .write_addr(tail_reg),
+      .head(head_reg),
+      .live_count(ram_count_reg),
+      .read_word(read_word),
+      .read_single(read_single),
+      .read_double(read_double),
+      .scrub_read(scrub_read),
+      .scrub_write(scrub_write),
+      .scrub_index(scrub_index),
+      .scrub_word(scrub_word),
+      .scrub_corrected(scrub_corrected),
+      .scrub_lost(scrub_lost),
+      .head_lost(head_lost)
+  );
+
   // Skip a word the scrubber has already counted lost
-  assign skip = inflight_reg && (inflight_skip_reg || (!read_double && (read_word == LOST_WORD)));
+  assign skip   = inflight_reg && (head_lost || (!read_double && (read_word == LOST_WORD)));
 
   // A word whose spare bits are set cannot name a slot, so it is dropped too.
-  assign lost = inflight_reg && !skip && (read_double || (read_word[WORD_W-1:SLOT_W] != {(WORD_W - SLOT_W) {1'b0}}));
+  assign lost   = inflight_reg && !skip && (read_double || (read_word[WORD_W-1:SLOT_W] != {(WORD_W - SLOT_W) {1'b0}}));
   assign arrive = inflight_reg && !skip && !lost;
-
-  // Drop the scrub of a word that a pop or push reaches first
-  assign scrub_head_hit = ram_read && (head_reg == scrub_index_reg);
-  assign scrub_hit = scrub_head_hit || (ram_drain && (tail_reg == scrub_index_reg));
-
-  // Correct a single-bit error, and mark a live word lost on a double-bit one
-  assign scrub_fix = scrub_inflight_reg && read_single && !scrub_hit;
-  assign scrub_lost = scrub_inflight_reg && read_double && scrub_live_reg && !scrub_hit;
-  assign scrub_done = (scrub_inflight_reg && !scrub_fix && !scrub_lost) ||
-      (write_back_reg && (scrub_write || scrub_hit));
-  assign scrub_offset = scrub_index_reg - head_reg;
 
   // Move the pointers and counts
   always @(posedge clk) begin
@@ -208,45 +207,6 @@ module ptr_ord_free #(
   always @(posedge clk) begin
     if (ram_read) begin
       inflight_index_reg <= head_reg;
-    end
-  end
-
-  // Pace the scrub and step through every word
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_timer_reg <= {SCRUB_TIMER_W{1'b0}};
-      scrub_due_reg <= 1'b0;
-      scrub_index_reg <= {SLOT_W{1'b0}};
-      scrub_inflight_reg <= 1'b0;
-      write_back_reg <= 1'b0;
-      write_back_lost_reg <= 1'b0;
-      inflight_skip_reg <= 1'b0;
-    end else begin
-      if (!init_write) begin
-        scrub_timer_reg <= scrub_timer_reg + 1'b1;
-      end
-      scrub_due_reg <= (!init_write && (scrub_timer_reg == SCRUB_LAST_TICK)) || (scrub_due_reg && !scrub_read);
-      scrub_inflight_reg <= scrub_read;
-      if (scrub_done) begin
-        scrub_index_reg <= scrub_index_reg + 1'b1;
-      end
-      if (scrub_fix || scrub_lost) begin
-        write_back_reg <= 1'b1;
-        write_back_lost_reg <= scrub_lost;
-      end else if (scrub_write || scrub_hit) begin
-        write_back_reg <= 1'b0;
-      end
-      inflight_skip_reg <= scrub_head_hit && write_back_reg && write_back_lost_reg;
-    end
-  end
-
-  // Judge liveness at the read, when neither pointer can move
-  always @(posedge clk) begin
-    if (scrub_read) begin
-      scrub_live_reg <= ({1'b0, scrub_offset} < ram_count_reg);
-    end
-    if (scrub_fix || scrub_lost) begin
-      write_back_word_reg <= scrub_lost ? LOST_WORD : read_word;
     end
   end
 
@@ -301,11 +261,11 @@ module ptr_ord_free #(
         fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_FREE_LIST;
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, inflight_index_reg};
-      end else if (scrub_lost || (scrub_inflight_reg && read_single)) begin
+      end else if (scrub_lost || scrub_corrected) begin
         fault_reg[`PTR_FAULT_VALID] <= 1'b1;
         fault_reg[`PTR_FAULT_CAUSE] <= scrub_lost ? `PTR_CAUSE_SLOT_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_FREE_LIST;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, scrub_index_reg};
+        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, scrub_index};
       end
     end
   end
