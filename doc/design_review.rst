@@ -99,8 +99,8 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
      - Scrub never waits for the egress; only mass-cancel marking is
        deferred.
      - ``scrub_period[max]`` (``make scrub``), with ``m_client`` held and
-       feedback at full rate: every table corrected within 505,860 cycles.
-       The test still fails on its error count (a known issue)
+       feedback at full rate: every table corrected within 2^20 cycles and
+       each error counted once
    * - One hash over 8,192 buckets of four ways rejects about 20 percent of
        orders at the rated load, the first near 3,700 open orders.
      - High
@@ -187,3 +187,13 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
      - Each op's result is kept in a forwarding register for two cycles
        after its write.
      - ``table_pipeline.m``; ``exp_forwarding_distances``
+   * - The walker corrects one bucket index in all four key banks, or an
+       op corrects both position banks or several words of one entry, in
+       one read. The unit raises one corrected-error event, and
+       ``CNT_ECC_SINGLE`` rises by one for four corrected words.
+     - Low
+     - Every ECC event carries the number of words it corrected, and
+       ``ptr_ctl`` adds that number. Units that read several words at once
+       (order keys and data, exposure, position, throttle, reference
+       tables) count them.
+     - ``ecc_count_per_word[min]``; the count check of ``scrub_period[max]``

@@ -290,11 +290,14 @@ and client sequence (``ptr_egress``).
 Faults (every unit to ``ptr_ctl``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit drives one ``fault`` bus: valid, global, cause, table, account and
-entry fields (``PTR_FAULT_*`` in the definitions header), valid for one cycle
-per event. A unit that can raise two events in one cycle queues them. The
-cause ``ECC_SINGLE`` is only counted; every other cause is logged and sets
-reject-new of the account, or of the global scope when the global bit is set.
+Each unit drives one ``fault`` bus: valid, global, word count, cause, table,
+account and entry fields (``PTR_FAULT_*`` in the definitions header), valid
+for one cycle per event. A unit that can raise two events in one cycle
+queues them. One read raises at most one ECC event, whatever the number of
+words it corrected, and the word count of an ``ECC_SINGLE`` event says how
+many. That cause is only counted, and ``CNT_ECC_SINGLE`` adds the word
+count. Every other cause is logged and sets reject-new of the account, or of
+the global scope when the global bit is set.
 ``ptr_ctl`` sets the reject-new bit in the cycle after the event.
 
 Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)

@@ -419,8 +419,8 @@ microarchitecture document.
      - Unanswered requests put the account into reject-new within 16 cycles
        of their timeout; answered ones never expire
    * - ``ecc_count_per_word[min]``
-     - Errors in sibling key or position banks each counted (expected to
-       fail, see the README)
+     - Errors at one index of sibling key or position banks, corrected by
+       one read, each counted in ``CNT_ECC_SINGLE``
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``
@@ -438,9 +438,8 @@ microarchitecture document.
        before an ack
    * - ``scrub_period[max]``
      - One error at the end of every table and bank, ``m_client`` held and
-       feedback at full rate; every error corrected within 2^20 cycles.
-       Run by ``make scrub``, outside CI (expected to fail on its error
-       count, see the README)
+       feedback at full rate; every error corrected within 2^20 cycles and
+       counted once. Run by ``make scrub``, outside CI
    * - ``irq_status[min]``
      - ``IRQ_STATUS`` write-one-to-clear, ``irq`` as the OR of enabled bits,
        error log cause, table, global bit and pop

@@ -165,6 +165,7 @@ module ptr_chk_throttle #(
   reg fault_valid_reg;
   reg fault_global_reg;
   reg [`PTR_CAUSE_W-1:0] fault_cause_reg;
+  reg [1:0] fault_words_reg;
   reg [SESSION_W-1:0] fault_account_reg;
   reg [SESSION_W-1:0] fault_entry_reg;
 
@@ -549,6 +550,7 @@ module ptr_chk_throttle #(
       fault_entry_reg   <= maint_addr_reg;
     end
     fault_cause_reg <= read_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+    fault_words_reg <= {1'b0, read_single_word[0]} + {1'b0, read_single_word[1]};
   end
 
   // Drive the outputs
@@ -561,6 +563,7 @@ module ptr_chk_throttle #(
 
   assign fault[`PTR_FAULT_VALID] = fault_valid_reg;
   assign fault[`PTR_FAULT_GLOBAL] = fault_global_reg;
+  assign fault[`PTR_FAULT_WORDS] = {{(`PTR_FAULT_WORDS_W - 2) {1'b0}}, fault_words_reg};
   assign fault[`PTR_FAULT_CAUSE] = fault_cause_reg;
   assign fault[`PTR_FAULT_TABLE] = `PTR_TBL_THROTTLE;
   assign fault[`PTR_FAULT_ACCOUNT] = {ACCOUNT_PAD, fault_account_reg};

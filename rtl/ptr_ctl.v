@@ -421,7 +421,10 @@ module ptr_ctl #(
 
   // Error log and fault counters
   wire [4:0] log_level;
+  // No register shows the corrected-word count of a logged event.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`PTR_FAULT_W-2:0] log_head_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`PTR_TIME_W-1:0] log_head_time;
   wire log_written;
   wire log_overflowed;

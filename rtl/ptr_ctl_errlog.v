@@ -27,6 +27,8 @@ module ptr_ctl_errlog (
   localparam POINTER_W = 4;
   localparam LEVEL_W = 5;
   localparam RANK_W = 3;
+  // Corrected words of one cycle, up to 63 from each unit
+  localparam WORDS_W = 9;
   localparam EVENT_W = `PTR_FAULT_W - 1;
   localparam TIME_W = `PTR_TIME_W;
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH;
@@ -34,7 +36,7 @@ module ptr_ctl_errlog (
 
   reg [UNITS-1:0] stage_valid_reg;
   reg [RANK_W-1:0] stage_count_reg;
-  reg [RANK_W-1:0] stage_singles_reg;
+  reg [WORDS_W-1:0] stage_singles_reg;
   reg [RANK_W-1:0] stage_doubles_reg;
   reg [UNITS*RANK_W-1:0] stage_ranks_reg;
   reg [UNITS*EVENT_W-1:0] stage_event_reg;
@@ -57,7 +59,7 @@ module ptr_ctl_errlog (
   reg [UNITS*RANK_W-1:0] incoming_ranks;
   reg [UNITS*EVENT_W-1:0] incoming_events;
   reg [RANK_W-1:0] incoming_count;
-  reg [RANK_W-1:0] incoming_singles;
+  reg [WORDS_W-1:0] incoming_singles;
   reg [RANK_W-1:0] incoming_doubles;
   reg [RANK_W-1:0] rank;
   reg [POINTER_W-1:0] position;
@@ -73,7 +75,7 @@ module ptr_ctl_errlog (
   wire [TIME_W-1:0] head_time_raw;
   wire empty;
 
-  // Classify incoming events and rank them in unit order
+  // Classify incoming events, rank them in unit order and add up corrected words
   always @(*) begin : classify
     integer unit;
     fault_event = {`PTR_FAULT_W{1'b0}};
@@ -81,7 +83,7 @@ module ptr_ctl_errlog (
     incoming_ranks = {(UNITS * RANK_W) {1'b0}};
     incoming_events = {(UNITS * EVENT_W) {1'b0}};
     incoming_count = {RANK_W{1'b0}};
-    incoming_singles = {RANK_W{1'b0}};
+    incoming_singles = {WORDS_W{1'b0}};
     incoming_doubles = {RANK_W{1'b0}};
     for (unit = 0; unit < UNITS; unit = unit + 1) begin
       fault_event = fault_units[unit*`PTR_FAULT_W+:`PTR_FAULT_W];
@@ -89,7 +91,8 @@ module ptr_ctl_errlog (
       incoming_ranks[unit*RANK_W+:RANK_W] = incoming_count;
       if (fault_event[`PTR_FAULT_VALID]) begin
         if (fault_event[`PTR_FAULT_CAUSE] == `PTR_CAUSE_ECC_SINGLE) begin
-          incoming_singles = incoming_singles + 1'b1;
+          incoming_singles = incoming_singles +
+              {{(WORDS_W - `PTR_FAULT_WORDS_W) {1'b0}}, fault_event[`PTR_FAULT_WORDS]};
         end else begin
           incoming_logged[unit] = 1'b1;
           incoming_count = incoming_count + 1'b1;
@@ -108,7 +111,7 @@ module ptr_ctl_errlog (
     if (!rst_n) begin
       stage_valid_reg   <= {UNITS{1'b0}};
       stage_count_reg   <= {RANK_W{1'b0}};
-      stage_singles_reg <= {RANK_W{1'b0}};
+      stage_singles_reg <= {WORDS_W{1'b0}};
       stage_doubles_reg <= {RANK_W{1'b0}};
     end else begin
       stage_valid_reg   <= incoming_logged;
@@ -188,7 +191,7 @@ module ptr_ctl_errlog (
       fault_count_reg <= 32'd0;
       overflow_count_reg <= 32'd0;
     end else begin
-      ecc_single_count_reg <= ecc_single_count_reg + {29'd0, stage_singles_reg};
+      ecc_single_count_reg <= ecc_single_count_reg + {{(32 - WORDS_W) {1'b0}}, stage_singles_reg};
       ecc_double_count_reg <= ecc_double_count_reg + {29'd0, stage_doubles_reg};
       fault_count_reg <= fault_count_reg + {29'd0, stage_count_reg};
       overflow_count_reg <= overflow_count_reg + {27'd0, dropped};

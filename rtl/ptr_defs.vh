@@ -223,11 +223,15 @@
 `define PTR_CAUSE_FB_MALFORMED 8'h0B
 `define PTR_CAUSE_FB_SESSION 8'h0C
 
-// Fault event bus, one per source unit
+// Fault event bus, one per source unit. A corrected-error event carries in
+// WORDS the number of words it corrected, which CNT_ECC_SINGLE adds up.
 `define PTR_FAULT_ENTRY_W 20
-`define PTR_FAULT_W 50
-`define PTR_FAULT_VALID 49
-`define PTR_FAULT_GLOBAL 48
+`define PTR_FAULT_WORDS_W 6
+`define PTR_FAULT_W 56
+`define PTR_FAULT_VALID 55
+`define PTR_FAULT_GLOBAL 54
+`define PTR_FAULT_WORDS 53:48
+`define PTR_FAULT_ONE_WORD 6'd1
 `define PTR_FAULT_CAUSE 47:40
 `define PTR_FAULT_TABLE 39:36
 `define PTR_FAULT_ACCOUNT 35:20

@@ -235,6 +235,7 @@ module ptr_egress_seq #(
           .s_ready(event_ready[table_index]),
           .s_data({
             decoded_double,
+            `PTR_FAULT_ONE_WORD,
             decoded_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
             (table_index == EXCH) ? `PTR_TBL_EXCH_SEQ : `PTR_TBL_CLIENT_SEQ,
             {`PTR_ACCOUNT_W{1'b0}},

@@ -107,6 +107,8 @@ module ptr_exp_exposure #(
   reg [ENTRY_W-1:0] d_value_reg;
   reg d_poison_reg;
   reg d_single_reg;
+  reg [WORDS-1:0] d_single_words_reg;
+  reg [`PTR_FAULT_WORDS_W-1:0] corrected_words;
   reg d_double_reg;
   reg forward_x2_reg;
   reg forward_write_reg;
@@ -297,6 +299,7 @@ module ptr_exp_exposure #(
       d_value_reg <= read_value;
       d_poison_reg <= read_marked || read_new_double;
       d_single_reg <= |read_single;
+      d_single_words_reg <= read_single;
       d_double_reg <= read_new_double;
       forward_x2_reg <= s3_valid_reg && (x_account_reg == re_account_reg);
       forward_write_reg <= s5_valid_reg && (w_account_reg == re_account_reg);
@@ -327,6 +330,15 @@ module ptr_exp_exposure #(
     end
   end
 
+  // Count the corrected words of the entry
+  always @(*) begin : count_words
+    integer count_word;
+    corrected_words = {`PTR_FAULT_WORDS_W{1'b0}};
+    for (count_word = 0; count_word < WORDS; count_word = count_word + 1) begin
+      corrected_words = corrected_words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, d_single_words_reg[count_word]};
+    end
+  end
+
   // Report an ECC error only when the SRAM entry is the one used
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,6 +347,7 @@ module ptr_exp_exposure #(
       fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
       if (s2_valid_reg && merged_from_sram && (d_double_reg || d_single_reg)) begin
         fault_ecc_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_ecc_reg[`PTR_FAULT_WORDS] <= corrected_words;
         fault_ecc_reg[`PTR_FAULT_CAUSE] <= d_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
         fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_EXPOSURE;
         fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= {

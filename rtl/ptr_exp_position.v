@@ -189,6 +189,7 @@ module ptr_exp_position #(
   // Decoded SRAM sets of both banks
   reg [BANKS*BANK_W-1:0] d_ways_reg;
   reg [ALL_WAYS-1:0] d_single_reg;
+  reg [ALL_WAYS*WAY_WORDS-1:0] d_single_words_reg;
   reg [ALL_WAYS-1:0] d_double_reg;
   reg [ALL_WAYS-1:0] d_unowned_reg;
   reg [BANKS-1:0] forward_x2_reg;
@@ -249,6 +250,7 @@ module ptr_exp_position #(
 
   wire [BANKS*BANK_W-1:0] read_ways;
   wire [ALL_WAYS-1:0] read_single;
+  wire [ALL_WAYS*WAY_WORDS-1:0] read_single_words;
   wire [ALL_WAYS-1:0] read_double;
   wire [ALL_WAYS-1:0] read_key_bad;
   wire [ALL_WAYS-1:0] read_unowned;
@@ -408,6 +410,7 @@ module ptr_exp_position #(
       assign read_key_bad[way] = double_error[0] && !key_marked;
       assign read_double[way] = read_key_bad[way] || (|double_error[WAY_WORDS-1:1]);
       assign read_single[way] = |single_error;
+      assign read_single_words[way*WAY_WORDS+:WAY_WORDS] = single_error;
       assign read_unowned[way] = read_key_bad[way] || !read_ways[WAY_BASE+KEY_VALID_BIT];
 
       // A free way with a clean key word is written back clean, so an error
@@ -477,6 +480,7 @@ module ptr_exp_position #(
     if (s1_valid_reg) begin
       d_ways_reg <= read_ways;
       d_single_reg <= read_single;
+      d_single_words_reg <= read_single_words;
       d_double_reg <= read_double;
       d_unowned_reg <= read_unowned;
     end
@@ -568,6 +572,7 @@ module ptr_exp_position #(
       (report_single & (~report_single + 1'b1));
 
   reg [`PTR_ACCOUNT_W-1:0] report_owner;
+  reg [`PTR_FAULT_WORDS_W-1:0] report_words;
   reg report_global;
   integer report_index;
   reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
@@ -590,6 +595,21 @@ module ptr_exp_position #(
     end
   end
 
+  // Count every corrected word of the sets taken from SRAM
+  always @(*) begin : count_words
+    integer count_bank;
+    integer count_word;
+    report_words = {`PTR_FAULT_WORDS_W{1'b0}};
+    for (count_bank = 0; count_bank < BANKS; count_bank = count_bank + 1) begin
+      for (count_word = 0; count_word < WAYS * WAY_WORDS; count_word = count_word + 1) begin
+        if (merged_from_sram[count_bank]) begin
+          report_words = report_words +
+              {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, d_single_words_reg[count_bank*WAYS*WAY_WORDS+count_word]};
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
@@ -598,6 +618,7 @@ module ptr_exp_position #(
       if (s2_valid_reg && (|report_way)) begin
         fault_ecc_reg[`PTR_FAULT_VALID] <= 1'b1;
         fault_ecc_reg[`PTR_FAULT_GLOBAL] <= report_global;
+        fault_ecc_reg[`PTR_FAULT_WORDS] <= report_words;
         fault_ecc_reg[`PTR_FAULT_CAUSE] <= (|report_double) ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
         fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
         fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_global ? {`PTR_ACCOUNT_W{1'b0}} : report_owner;

@@ -508,6 +508,7 @@ module ptr_fb #(
 
       drop_event_reg <= {
         1'b1,
+        {`PTR_FAULT_WORDS_W{1'b0}},
         malformed ? `PTR_CAUSE_FB_MALFORMED : `PTR_CAUSE_FB_SESSION,
         malformed ? `PTR_TBL_NONE : `PTR_TBL_SESSION,
         {`PTR_ACCOUNT_W{1'b0}},

@@ -279,6 +279,7 @@ module ptr_fb_release #(
 
       fault_event_reg <= {
         1'b0,
+        {`PTR_FAULT_WORDS_W{1'b0}},
         fault_cause,
         `PTR_TBL_NONE,
         ACCOUNT_PAD,

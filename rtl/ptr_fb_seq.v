@@ -328,6 +328,7 @@ module ptr_fb_seq #(
 
       gap_event_reg <= {
         1'b0,
+        {`PTR_FAULT_WORDS_W{1'b0}},
         `PTR_CAUSE_FB_GAP,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,
@@ -337,6 +338,7 @@ module ptr_fb_seq #(
       };
       ecc_event_reg <= {
         check_double_reg,
+        `PTR_FAULT_ONE_WORD,
         check_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,

@@ -300,6 +300,7 @@ module ptr_ingress_seq #(
   assign fault = {
     fault_valid_reg,
     fault_global_reg,
+    `PTR_FAULT_ONE_WORD,
     fault_cause_reg,
     `PTR_TBL_IN_SEQ,
     {`PTR_ACCOUNT_W{1'b0}},

@@ -486,6 +486,8 @@ module ptr_ord #(
       .rec_load_single(rec_load_single),
       .rec_load_double(rec_load_double),
       .rec_bucket(rec_bucket),
+      .read_single(key_read_single),
+      .read_double(key_read_double),
       .fault(key_fault)
   );
 

@@ -288,12 +288,14 @@ module ptr_ord_age #(
       if (read_lost || (inflight_reg && read_single)) begin
         fault_read_reg[`PTR_FAULT_VALID]  <= 1'b1;
         fault_read_reg[`PTR_FAULT_GLOBAL] <= read_lost;
+        fault_read_reg[`PTR_FAULT_WORDS]  <= `PTR_FAULT_ONE_WORD;
         fault_read_reg[`PTR_FAULT_CAUSE]  <= read_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_read_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
         fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, inflight_index_reg};
       end else if (scrub_lost || scrub_corrected) begin
         fault_read_reg[`PTR_FAULT_VALID]  <= 1'b1;
         fault_read_reg[`PTR_FAULT_GLOBAL] <= scrub_lost;
+        fault_read_reg[`PTR_FAULT_WORDS]  <= `PTR_FAULT_ONE_WORD;
         fault_read_reg[`PTR_FAULT_CAUSE]  <= scrub_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_read_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
         fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - ADDR_W) {1'b0}}, scrub_index};

@@ -258,11 +258,13 @@ module ptr_ord_free #(
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, inflight_index_reg};
       end else if (inflight_reg && read_single) begin
         fault_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_reg[`PTR_FAULT_WORDS] <= `PTR_FAULT_ONE_WORD;
         fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_FREE_LIST;
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, inflight_index_reg};
       end else if (scrub_lost || scrub_corrected) begin
         fault_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_reg[`PTR_FAULT_WORDS] <= `PTR_FAULT_ONE_WORD;
         fault_reg[`PTR_FAULT_CAUSE] <= scrub_lost ? `PTR_CAUSE_SLOT_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_FREE_LIST;
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, scrub_index};

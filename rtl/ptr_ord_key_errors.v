@@ -6,7 +6,8 @@ module ptr_ord_key_errors #(
     parameter BUCKET_W = 12,
     // Derived, never overridden
     parameter RECORDS = 5,
-    parameter BANKS = 4
+    parameter BANKS = 4,
+    parameter ROW_WORDS = 4 * 4 * 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,9 @@ module ptr_ord_key_errors #(
     input wire [RECORDS*BANKS-1:0] rec_load_single,
     input wire [RECORDS*BANKS-1:0] rec_load_double,
     input wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket,
+    // Decoded key table words of that load
+    input wire [ROW_WORDS-1:0] read_single,
+    input wire [ROW_WORDS-1:0] read_double,
     // Fault event
     output wire [`PTR_FAULT_W-1:0] fault
 );
@@ -26,9 +30,14 @@ module ptr_ord_key_errors #(
   localparam [2:0] REC_MATCH1 = 3'd3;
   localparam [2:0] REC_AUX = 3'd4;
   localparam [2:0] REC_NONE = 3'd7;
+  localparam BANK_WORDS = ROW_WORDS / BANKS;
 
   reg [2:0] last_alloc_reg;
   reg [`PTR_FAULT_W-1:0] key_fault_reg;
+  reg [BANKS-1:0] loaded;
+  reg [ROW_WORDS-1:0] word_single;
+  reg [ROW_WORDS-1:0] word_double;
+  reg [`PTR_FAULT_WORDS_W-1:0] load_words;
   reg [BANKS-1:0] load_single;
   reg [BANKS-1:0] load_double;
   reg [BANKS*BUCKET_W-1:0] load_bucket;
@@ -36,6 +45,8 @@ module ptr_ord_key_errors #(
   wire load_has_double;
   reg [1:0] load_bank;
   integer bank_index;
+  integer split_bank;
+  integer word_index;
 
   // Follow the record loaded this cycle
   always @(posedge clk) begin
@@ -50,16 +61,34 @@ module ptr_ord_key_errors #(
     end
   end
 
-  // Pick the bank to report, a double-bit error first
+  // Take the words of the banks the record loaded, not those a write replaced
   always @(*) begin
-    load_single = {BANKS{1'b0}};
-    load_double = {BANKS{1'b0}};
+    loaded = {BANKS{1'b0}};
     load_bucket = {(BANKS * BUCKET_W) {1'b0}};
     if (last_alloc_reg <= REC_AUX) begin
-      load_single = rec_load_single[last_alloc_reg*BANKS+:BANKS];
-      load_double = rec_load_double[last_alloc_reg*BANKS+:BANKS];
+      loaded = rec_load_single[last_alloc_reg*BANKS+:BANKS] | rec_load_double[last_alloc_reg*BANKS+:BANKS];
       load_bucket = rec_bucket[last_alloc_reg*BANKS*BUCKET_W+:BANKS*BUCKET_W];
     end
+    for (split_bank = 0; split_bank < BANKS; split_bank = split_bank + 1) begin
+      word_single[split_bank*BANK_WORDS+:BANK_WORDS] =
+          read_single[split_bank*BANK_WORDS+:BANK_WORDS] & {BANK_WORDS{loaded[split_bank]}};
+      word_double[split_bank*BANK_WORDS+:BANK_WORDS] =
+          read_double[split_bank*BANK_WORDS+:BANK_WORDS] & {BANK_WORDS{loaded[split_bank]}};
+      load_single[split_bank] = |word_single[split_bank*BANK_WORDS+:BANK_WORDS];
+      load_double[split_bank] = |word_double[split_bank*BANK_WORDS+:BANK_WORDS];
+    end
+  end
+
+  // Count every corrected word
+  always @(*) begin
+    load_words = {`PTR_FAULT_WORDS_W{1'b0}};
+    for (word_index = 0; word_index < ROW_WORDS; word_index = word_index + 1) begin
+      load_words = load_words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, word_single[word_index]};
+    end
+  end
+
+  // Pick the bank to report, a double-bit error first
+  always @(*) begin
     load_found = 1'b0;
     load_bank  = 2'd0;
     for (bank_index = BANKS - 1; bank_index >= 0; bank_index = bank_index - 1) begin
@@ -81,6 +110,7 @@ module ptr_ord_key_errors #(
       if (load_found) begin
         key_fault_reg[`PTR_FAULT_VALID] <= 1'b1;
         key_fault_reg[`PTR_FAULT_GLOBAL] <= load_has_double;
+        key_fault_reg[`PTR_FAULT_WORDS] <= load_words;
         key_fault_reg[`PTR_FAULT_CAUSE] <= load_has_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
         key_fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER_KEY;
         key_fault_reg[`PTR_FAULT_ENTRY] <= {

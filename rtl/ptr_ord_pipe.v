@@ -163,6 +163,7 @@ module ptr_ord_pipe #(
   reg x2_applied_reg;
   reg x2_ok_reg;
   reg x2_corrected_reg;
+  reg [`PTR_FAULT_WORDS_W-1:0] x2_corrected_words_reg;
   reg [WORDS-1:0] x2_poison_reg;
   reg x2_candidate_reg;
   reg x2_walk_idle_reg;
@@ -388,6 +389,16 @@ module ptr_ord_pipe #(
   wire [ENTRY_BITS-1:0] merged = fa_hit ? fa_entry_reg : fb_hit ? fb_entry_reg : e_data_reg;
   wire [WORDS-1:0] poison = from_ram ? e_double_reg : {WORDS{1'b0}};
   wire corrected = from_ram && (e_single_reg != {WORDS{1'b0}});
+  reg [`PTR_FAULT_WORDS_W-1:0] corrected_words;
+
+  // Count the corrected words of the entry
+  always @(*) begin : count_words
+    integer count_word;
+    corrected_words = {`PTR_FAULT_WORDS_W{1'b0}};
+    for (count_word = 0; count_word < WORDS; count_word = count_word + 1) begin
+      corrected_words = corrected_words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, e_single_reg[count_word]};
+    end
+  end
   wire candidate = !e_keyed || e_hit || fa_key || fb_key;
 
   // Merged entry fields
@@ -501,6 +512,7 @@ module ptr_ord_pipe #(
       x2_applied_reg <= applied;
       x2_ok_reg <= (status == `PTR_OST_OK) && !lookup_error;
       x2_corrected_reg <= corrected;
+      x2_corrected_words_reg <= corrected_words;
       x2_poison_reg <= poison;
       x2_candidate_reg <= candidate;
       x2_walk_idle_reg <= walk_idle;
@@ -657,6 +669,7 @@ module ptr_ord_pipe #(
         end
       end else if (x2_active && x2_candidate_reg && x2_corrected_reg) begin
         fault_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_reg[`PTR_FAULT_WORDS] <= x2_corrected_words_reg;
         fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};

@@ -425,7 +425,8 @@ module ptr_ref_table #(
       .rst_n(rst_n),
       .s_valid(lookup_fault_push),
       .s_ready(lookup_fault_push_ready),
-      .s_data(fault_event(lookup_check_double, lookup_check_index_reg)),
+      .s_data(fault_event(lookup_check_double, lookup_check_double ? lookup_word_double_reg : lookup_word_single_reg,
+                          lookup_check_index_reg)),
       .m_valid(lookup_fault_valid),
       .m_ready(lookup_fault_ready),
       .m_data(lookup_fault_data),
@@ -640,7 +641,7 @@ module ptr_ref_table #(
       .rst_n(rst_n),
       .s_valid(check_fault),
       .s_ready(check_fault_push_ready),
-      .s_data(fault_event(check_double, check_index_reg)),
+      .s_data(fault_event(check_double, check_double ? check_word_double_reg : check_word_single_reg, check_index_reg)),
       .m_valid(check_fault_valid),
       .m_ready(check_fault_ready),
       .m_data(check_fault_data),
@@ -745,10 +746,17 @@ module ptr_ref_table #(
   // account error names its account and an instrument error names neither.
   function [FAULT_DATA_W-1:0] fault_event;
     input double_error;
+    input [WORDS-1:0] error_words;
     input [INDEX_W-1:0] index;
+    reg [`PTR_FAULT_WORDS_W-1:0] words;
     reg [`PTR_ACCOUNT_W-1:0] account;
     reg [`PTR_FAULT_ENTRY_W-1:0] entry;
+    integer count_word;
     begin
+      words = {`PTR_FAULT_WORDS_W{1'b0}};
+      for (count_word = 0; count_word < WORDS; count_word = count_word + 1) begin
+        words = words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, error_words[count_word]};
+      end
       account = {`PTR_ACCOUNT_W{1'b0}};
       if (IS_ACCOUNT) begin
         account[INDEX_W-1:0] = index;
@@ -757,6 +765,7 @@ module ptr_ref_table #(
       entry[INDEX_W-1:0] = index;
       fault_event = {
         IS_SESSION && double_error,
+        words,
         double_error ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
         TABLE_CODE,
         account,

@@ -5,8 +5,8 @@ module ptr_exp_checker #(
     parameter int SET_W = 11,
     parameter int ENTRY_W = 256,
     parameter int BANK_W = 900,
-    parameter int FAULT_W = 50,
-    parameter int FAULT_VALID = 49,
+    parameter int FAULT_W = 56,
+    parameter int FAULT_VALID = 55,
     // Entries followed by the shadow model: accounts and sets 0 to WATCH-1
     parameter int WATCH = 4
 ) (

@@ -1137,8 +1137,10 @@ async def ecc_count_per_word(dut):
         plants = [await plant(tb, backdoor, *places[label], [tb.rng.randrange(CODE_BITS)]) for label in group]
         fixes = [await scrub_fix(tb, backdoor, planted, 1 << 20) for planted in plants]
         await tb.cycles(64)
-        for planted in plants:
-            plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        # Count each error once it reads back corrected, because the first
+        # plant can fall in the cycle of the read before it
+        for fixed in fixes:
+            plan.count(fixed, "CNT_ECC_SINGLE")
         after = await tb.read(counter_address("CNT_ECC_SINGLE"))
         counted.append(after - before)
         tb.log.info("%d errors in %s corrected by cycles %s; CNT_ECC_SINGLE rose by %d",

@@ -18,8 +18,6 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-SIBLING_COUNT = "errors corrected together in sibling key or position banks add one to CNT_ECC_SINGLE"
-
 # (module, cocotb test, build, expected-failure reason or None, slow)
 CASES = [
     ("fault_tests", "ecc_single_under_traffic", "max", None, False),
@@ -27,13 +25,13 @@ CASES = [
     ("fault_tests", "ecc_double_instrument", "min", None, False),
     ("fault_tests", "recovery_rules", "min", None, False),
     ("fault_tests", "age_expiry", "min", None, False),
-    ("fault_tests", "ecc_count_per_word", "min", SIBLING_COUNT, False),
+    ("fault_tests", "ecc_count_per_word", "min", None, False),
     ("host_tests", "double_swap", "min", None, False),
     ("host_tests", "host_write_vs_scrub", "min", None, False),
     ("host_tests", "mass_cancel_load", "min", None, False),
     ("host_tests", "mass_cancel_late_answers", "min", None, False),
     ("host_tests", "unsolicited_cancel", "min", None, False),
-    ("fault_tests", "scrub_period", "max", SIBLING_COUNT, True),
+    ("fault_tests", "scrub_period", "max", None, True),
 ]
 
 

@@ -24,7 +24,8 @@ from exp_model import (
 
 CLOCK_PERIOD_PS = 2560
 CODE_WIDTH = 39
-FAULT_VALID_BIT = 49
+FAULT_VALID_BIT = 55
+FAULT_GLOBAL_BIT = 54
 INPUTS = [
     "phase", "op_valid", "op_kind", "op_account", "op_instrument", "op_side", "op_quantity",
     "op_notional", "op_credit_thr", "op_position_thr", "commit_valid", "commit_accept",
@@ -375,7 +376,7 @@ class ExpBench:
                     table=(fault >> 36) & 0xF,
                     account=(fault >> 20) & 0xFFFF,
                     entry=fault & 0xFFFFF,
-                    is_global=bool((fault >> 48) & 1),
+                    is_global=bool((fault >> FAULT_GLOBAL_BIT) & 1),
                 )
             )
 

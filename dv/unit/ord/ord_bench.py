@@ -17,7 +17,8 @@ CLOCK_PERIOD_PS = 2560
 C_SLOT, C_KEY, C_OP, C_X1, C_X2 = 1, 2, 12, 15, 16
 MACRO_DEPTH = 2048
 CODE_W = 39
-FAULT_W = 50
+FAULT_W = 56
+FAULT_VALID_BIT, FAULT_GLOBAL_BIT = 55, 54
 
 # Fault bus fields
 CAUSE_ECC_SINGLE, CAUSE_ECC_DOUBLE = 0x01, 0x02
@@ -72,6 +73,7 @@ class Fault:
     table: int
     account: int
     entry: int
+    words: int = 0
 
 
 # Check-bit masks of the Hsiao (39,32) code, check 0 first
@@ -89,12 +91,13 @@ def encode(data):
 def decode_fault(cycle, word):
     return Fault(
         cycle,
-        (word >> 49) & 1,
-        (word >> 48) & 1,
+        (word >> FAULT_VALID_BIT) & 1,
+        (word >> FAULT_GLOBAL_BIT) & 1,
         (word >> 40) & 0xFF,
         (word >> 36) & 0xF,
         (word >> 20) & 0xFFFF,
         word & 0xFFFFF,
+        (word >> 48) & 0x3F,
     )
 
 
@@ -424,7 +427,7 @@ class OrdBench:
 
         # Faults, host responses and mass-cancel completion
         fault = int(dut.fault.value)
-        if (fault >> 49) & 1:
+        if (fault >> FAULT_VALID_BIT) & 1:
             self.faults.append(decode_fault(t, fault))
         if int(dut.host_rsp_valid.value):
             response = (t, int(dut.host_rsp_status.value), int(dut.host_rsp_data.value))
