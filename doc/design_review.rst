@@ -196,4 +196,41 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        ``ptr_ctl`` adds that number. Units that read several words at once
        (order keys and data, exposure, position, throttle, reference
        tables) count them.
-     - ``ecc_count_per_word[min]``; the count check of ``scrub_period[max]``
+     - ``ecc_count_per_word[min]``; the count check of ``scrub_period[max]``;
+       ord unit ``test_clear_way`` (two words in one bank counted as two)
+   * - An order-key way with an uncorrectable slot word stays in use until
+       reset. Its bucket loses a way, and an order whose key words are
+       uncorrectable can be neither matched nor invalidated.
+     - Medium
+     - A clear-way command (operation 7, table 11) rewrites one way empty
+       through the order pipeline, deletes the order in its slot and frees
+       the slot when the slot word is readable, and logs the slot lost
+       otherwise.
+     - ord unit ``test_clear_way``; ``clear_way_under_traffic[min]``
+   * - A clear way issues while the order op two slots ahead inserts a new
+       key into the same way. The slot the way named at issue is not the
+       slot it names at commit, so the new order's key is removed and its
+       data slot stays in use with no key.
+     - High
+     - The clear takes its slot from the way at X1, after every older key
+       write, and merges that slot's entry from the forwarding registers.
+       Ops before the clear see the old way and ops after see it empty.
+     - ord unit ``test_clear_way_race`` (cancel, fill and new order at
+       every offset around the clear); ``clear_way_under_traffic[min]``
+   * - A clear way deletes an order with a request pending. The request
+       stays in the age queue and expires, putting the account into
+       reject-new, possibly after a new order has taken the slot.
+     - Medium
+     - The clear marks the request answered, as an invalidate does. Age
+       entries belong to requests, not slots, so a reused slot starts an
+       entry of its own.
+     - ord unit ``test_clear_way`` (the freed slot reused, no expiry past
+       the timeout) and ``test_clear_way_race``
+   * - A clear way meets a way whose slot entry is already free, for example
+       after an undetected error in the slot word. Freeing the slot again
+       puts it in the free list twice, and two orders later share it.
+     - Medium
+     - The slot is freed only when its entry is valid and its state word
+       readable; otherwise it stays lost until reset.
+     - ``slot_freed_once`` assertion of the ord checker in every ord unit
+       and top-level test; the case itself is not forced by a test

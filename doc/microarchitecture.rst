@@ -275,7 +275,8 @@ Host table ops (``ptr_ctl`` to every unit)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``host_req_valid`` pulses for one cycle with the table, operation, index,
-key and data. Only the unit that owns the table takes it; it holds it in a
+key and data. Only the unit that owns the table takes it (``ptr_ord`` takes
+the order and the order-key tables); it holds it in a
 one-entry register, runs it through the table's pipeline at the lowest
 priority, and pulses ``host_rsp_valid`` with ``host_rsp_status`` and
 ``host_rsp_data``. ``ptr_ctl`` issues no other request until the response.
@@ -284,8 +285,18 @@ A swap is sent with the table code of any reference table and answered by
 
 Table ownership: session, instrument and account (``ptr_ref``); inbound
 sequence (``ptr_ingress``); throttle (``ptr_chk``); exposure and position
-(``ptr_exp``); order (``ptr_ord``); feedback sequence (``ptr_fb``); exchange
-and client sequence (``ptr_egress``).
+(``ptr_exp``); order and order key (``ptr_ord``); feedback sequence
+(``ptr_fb``); exchange and client sequence (``ptr_egress``).
+
+An invalidate in ``ptr_ord`` reads the data slot for its key, looks the key
+up, then deletes through the lookup record like a feedback match. A clear
+way looks up the named bucket in the auxiliary record and then issues one
+data op, which reads the slot the way named at issue. At X1 it takes the
+slot from the way as the record shows it then, after every older key write.
+A way changed since the issue was changed by one of the two ops ahead, so
+the entry of its new slot is in a forwarding register. At X2 the record
+writes the way empty, and the data op writes the slot empty and frees it
+when the entry was valid.
 
 Faults (every unit to ``ptr_ctl``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -89,7 +89,7 @@ module ptr_ctl #(
       case (table_id)
         `PTR_TBL_SESSION, `PTR_TBL_INSTRUMENT, `PTR_TBL_ACCOUNT: table_owner[`PTR_U_REF] = 1'b1;
         `PTR_TBL_EXPOSURE, `PTR_TBL_POSITION: table_owner[`PTR_U_EXP] = 1'b1;
-        `PTR_TBL_ORDER: table_owner[`PTR_U_ORD] = 1'b1;
+        `PTR_TBL_ORDER, `PTR_TBL_ORDER_KEY: table_owner[`PTR_U_ORD] = 1'b1;
         `PTR_TBL_IN_SEQ: table_owner[`PTR_U_INGRESS] = 1'b1;
         `PTR_TBL_FB_SEQ: table_owner[`PTR_U_FB] = 1'b1;
         `PTR_TBL_THROTTLE: table_owner[`PTR_U_CHK] = 1'b1;
@@ -121,6 +121,7 @@ module ptr_ctl #(
         `PTR_HOP_SNAPSHOT, `PTR_HOP_RESTORE:
         command_legal = table_id == `PTR_TBL_EXPOSURE || table_id == `PTR_TBL_POSITION;
         `PTR_HOP_INVALIDATE: command_legal = table_id == `PTR_TBL_ORDER;
+        `PTR_HOP_CLEAR_WAY: command_legal = table_id == `PTR_TBL_ORDER_KEY;
         default: command_legal = 1'b0;
       endcase
     end
@@ -234,8 +235,8 @@ module ptr_ctl #(
   wire [`PTR_TBL_W-1:0] command_table = s_apb_pwdata[TBL_CMD_TABLE_LSB+:`PTR_TBL_W];
   wire command_bank = s_apb_pwdata[TBL_CMD_BANK];
   wire command_ok = command_legal(command_table, command_op);
-  wire command_index_ok = ~|tbl_index_reg[31:`PTR_HOST_INDEX_W] &&
-      (command_table != `PTR_TBL_POSITION || ~|tbl_key_reg[31:`PTR_HOST_KEY_W]);
+  wire command_keyed = (command_table == `PTR_TBL_POSITION) || (command_table == `PTR_TBL_ORDER_KEY);
+  wire command_index_ok = ~|tbl_index_reg[31:`PTR_HOST_INDEX_W] && (!command_keyed || ~|tbl_key_reg[31:`PTR_HOST_KEY_W]);
   wire command_start = tbl_cmd_write && command_ok && command_index_ok;
   wire [`PTR_RAW_SESSION_W-1:0] reset_session = s_apb_pwdata[`PTR_RAW_SESSION_W-1:0];
   wire reset_session_ok = ~|reset_session[`PTR_RAW_SESSION_W-1:SESSION_W];

@@ -191,6 +191,7 @@
 `define PTR_HOP_SNAPSHOT 4'd4
 `define PTR_HOP_RESTORE 4'd5
 `define PTR_HOP_INVALIDATE 4'd6
+`define PTR_HOP_CLEAR_WAY 4'd7
 
 // Host op completion status
 `define PTR_HST_W 4

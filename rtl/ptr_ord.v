@@ -114,6 +114,7 @@ module ptr_ord #(
   localparam [2:0] OP_HOST_CHECK = 3'd3;
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
+  localparam [2:0] OP_HOST_CLEAR = 3'd6;
 
   wire read_cycle;
 
@@ -155,6 +156,14 @@ module ptr_ord #(
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_alloc_bucket;
   wire [RECORDS*SESSION_W-1:0] rec_alloc_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_alloc_clord;
+  wire [RECORDS-1:0] rec_alloc_clear;
+  // Only the auxiliary record serves clears, so the others leave these open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RECORDS-1:0] rec_way_valid;
+  wire [RECORDS*SLOT_W-1:0] rec_way_slot;
+  wire [RECORDS-1:0] rec_way_lost;
+  wire [RECORDS-1:0] rec_way_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Key table and its write bus
   wire key_read_en;
@@ -221,7 +230,7 @@ module ptr_ord #(
   // Session bits above SESSION_W never reach an op, and the order table
   // takes no host writes, so these inputs are left unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, fld_session[`PTR_RAW_SESSION_W-1:SESSION_W], host_req_key, host_req_data};
+  wire unused_inputs = &{1'b0, fld_session[`PTR_RAW_SESSION_W-1:SESSION_W], host_req_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Order slot trackers
@@ -256,6 +265,9 @@ module ptr_ord #(
   wire [BANKS*BUCKET_W-1:0] host_hash;
   wire host_issue;
   wire host_lookup;
+  wire host_clear;
+  wire [3:0] host_clear_way;
+  wire host_way_poison;
 
   // Walker and mass cancel
   wire [SLOT_W-1:0] walk_slot;
@@ -351,12 +363,15 @@ module ptr_ord #(
       .host_req_table(host_req_table),
       .host_req_op(host_req_op),
       .host_req_index(host_req_index),
+      .host_req_key(host_req_key),
       .want_lookup(host_want_lookup),
       .host_lookup(host_lookup),
       .want_slot(host_want_slot),
       .host_issue(host_issue),
       .issue_keyed(host_keyed),
       .issue_read(host_read),
+      .issue_clear(host_clear),
+      .clear_way(host_clear_way),
       .issue_slot(host_slot),
       .issue_session(host_session),
       .issue_clord(host_clord),
@@ -365,6 +380,7 @@ module ptr_ord #(
       .host_deleted(host_deleted),
       .host_poison(host_poison),
       .host_poison_key(host_poison_key),
+      .host_way_poison(host_way_poison),
       .host_entry(host_entry),
       .host_rsp_valid(host_rsp_valid),
       .host_rsp_status(host_rsp_status),
@@ -377,6 +393,7 @@ module ptr_ord #(
   assign rec_alloc[REC_MATCH0] = match_lookup && !match_select_reg;
   assign rec_alloc[REC_MATCH1] = match_lookup && match_select_reg;
   assign rec_alloc[REC_AUX] = host_lookup || walk_key;
+  assign rec_alloc_clear = {host_lookup && host_clear, {(RECORDS - 1) {1'b0}}};
 
   assign rec_alloc_bucket = {host_lookup ? host_hash : {BANKS{walk_bucket}}, match_hash, match_hash, track_bucket};
   assign rec_alloc_session = {host_session, match_session, match_session, track_session};
@@ -406,6 +423,8 @@ module ptr_ord #(
           .alloc_bucket(rec_alloc_bucket[record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
           .alloc_session(rec_alloc_session[record*SESSION_W+:SESSION_W]),
           .alloc_clord(rec_alloc_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
+          .alloc_clear(rec_alloc_clear[record]),
+          .alloc_way(host_clear_way),
           .read_data(key_read_data),
           .read_single(key_read_single),
           .read_double(key_read_double),
@@ -426,6 +445,10 @@ module ptr_ord #(
           .load_single(rec_load_single[record*BANKS+:BANKS]),
           .load_double(rec_load_double[record*BANKS+:BANKS]),
           .bucket(rec_bucket[record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
+          .way_valid(rec_way_valid[record]),
+          .way_slot(rec_way_slot[record*SLOT_W+:SLOT_W]),
+          .way_lost(rec_way_lost[record]),
+          .way_poison(rec_way_poison[record]),
           .update_en(rec_update_en[record*BANKS+:BANKS]),
           .update_data(rec_update_data[record*ROW_BITS+:ROW_BITS]),
           .update_poison(rec_update_poison[record*ROW_WORDS+:ROW_WORDS])
@@ -488,6 +511,8 @@ module ptr_ord #(
       .rec_bucket(rec_bucket),
       .read_single(key_read_single),
       .read_double(key_read_double),
+      .alloc_clear(rec_alloc_clear[REC_AUX]),
+      .clear_way(host_clear_way),
       .fault(key_fault)
   );
 
@@ -523,7 +548,11 @@ module ptr_ord #(
     end else if (host_issue) begin
       issue_session = host_session;
       issue_clord   = host_clord;
-      if (host_keyed) begin
+      if (host_keyed && host_clear) begin
+        issue_op = OP_HOST_CLEAR;
+        issue_record = REC_AUX;
+        issue_slot = rec_way_slot[REC_AUX*SLOT_W+:SLOT_W];
+      end else if (host_keyed) begin
         issue_op = OP_HOST_DELETE;
         issue_record = REC_AUX;
         issue_slot = rec_hit_slot[REC_AUX*SLOT_W+:SLOT_W];
@@ -569,6 +598,10 @@ module ptr_ord #(
       .check_record(check_record),
       .check_maybe(check_maybe),
       .check_full(check_full),
+      .check_way_valid(rec_way_valid[REC_AUX]),
+      .check_way_slot(rec_way_slot[REC_AUX*SLOT_W+:SLOT_W]),
+      .check_way_lost(rec_way_lost[REC_AUX]),
+      .check_way_poison(rec_way_poison[REC_AUX]),
       .supply_valid(supply_valid),
       .ord_status(ord_status),
       .ord_error(ord_error),
@@ -599,6 +632,7 @@ module ptr_ord #(
       .host_deleted(host_deleted),
       .host_poison(host_poison),
       .host_poison_key(host_poison_key),
+      .host_way_poison(host_way_poison),
       .host_entry(host_entry),
       .mres_valid(mres_valid),
       .mres_found(mres_found),

@@ -19,6 +19,9 @@ module ptr_ord_key_errors #(
     // Decoded key table words of that load
     input wire [ROW_WORDS-1:0] read_single,
     input wire [ROW_WORDS-1:0] read_double,
+    // A clear way's own lookup, and the way it rewrites
+    input wire alloc_clear,
+    input wire [3:0] clear_way,
     // Fault event
     output wire [`PTR_FAULT_W-1:0] fault
 );
@@ -33,6 +36,9 @@ module ptr_ord_key_errors #(
   localparam BANK_WORDS = ROW_WORDS / BANKS;
 
   reg [2:0] last_alloc_reg;
+  reg last_clear_reg;
+  reg [3:0] last_way_reg;
+  reg [ROW_WORDS-1:0] clear_mask;
   reg [`PTR_FAULT_W-1:0] key_fault_reg;
   reg [BANKS-1:0] loaded;
   reg [ROW_WORDS-1:0] word_single;
@@ -52,12 +58,26 @@ module ptr_ord_key_errors #(
   always @(posedge clk) begin
     if (!rst_n) begin
       last_alloc_reg <= REC_NONE;
+      last_clear_reg <= 1'b0;
     end else begin
+      last_clear_reg <= rec_alloc[REC_AUX] && alloc_clear;
       last_alloc_reg <= rec_alloc[REC_ORDER0] ? REC_ORDER0 :
           rec_alloc[REC_ORDER1] ? REC_ORDER1 :
           rec_alloc[REC_MATCH0] ? REC_MATCH0 :
           rec_alloc[REC_MATCH1] ? REC_MATCH1 :
           rec_alloc[REC_AUX] ? REC_AUX : REC_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_way_reg <= clear_way;
+  end
+
+  // Leave out the two words of the way a clear rewrites
+  always @(*) begin
+    clear_mask = {ROW_WORDS{1'b0}};
+    if (last_clear_reg && (last_alloc_reg == REC_AUX)) begin
+      clear_mask[2*last_way_reg+:2] = 2'b11;
     end
   end
 
@@ -71,9 +91,11 @@ module ptr_ord_key_errors #(
     end
     for (split_bank = 0; split_bank < BANKS; split_bank = split_bank + 1) begin
       word_single[split_bank*BANK_WORDS+:BANK_WORDS] =
-          read_single[split_bank*BANK_WORDS+:BANK_WORDS] & {BANK_WORDS{loaded[split_bank]}};
+          read_single[split_bank*BANK_WORDS+:BANK_WORDS] & ~clear_mask[split_bank*BANK_WORDS+:BANK_WORDS] &
+          {BANK_WORDS{loaded[split_bank]}};
       word_double[split_bank*BANK_WORDS+:BANK_WORDS] =
-          read_double[split_bank*BANK_WORDS+:BANK_WORDS] & {BANK_WORDS{loaded[split_bank]}};
+          read_double[split_bank*BANK_WORDS+:BANK_WORDS] & ~clear_mask[split_bank*BANK_WORDS+:BANK_WORDS] &
+          {BANK_WORDS{loaded[split_bank]}};
       load_single[split_bank] = |word_single[split_bank*BANK_WORDS+:BANK_WORDS];
       load_double[split_bank] = |word_double[split_bank*BANK_WORDS+:BANK_WORDS];
     end

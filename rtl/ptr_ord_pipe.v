@@ -38,6 +38,10 @@ module ptr_ord_pipe #(
     output wire [2:0] check_record,
     input wire check_maybe,
     input wire check_full,
+    input wire check_way_valid,
+    input wire [SLOT_W-1:0] check_way_slot,
+    input wire check_way_lost,
+    input wire check_way_poison,
     input wire supply_valid,
     // Table check, X1
     output wire [`PTR_OST_W-1:0] ord_status,
@@ -71,6 +75,7 @@ module ptr_ord_pipe #(
     output wire host_deleted,
     output wire host_poison,
     output wire host_poison_key,
+    output wire host_way_poison,
     output wire [ENTRY_BITS-1:0] host_entry,
     // Match result, X2
     output wire mres_valid,
@@ -110,6 +115,7 @@ module ptr_ord_pipe #(
   localparam [2:0] OP_HOST_CHECK = 3'd3;
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
+  localparam [2:0] OP_HOST_CLEAR = 3'd6;
   localparam [2:0] RECORD_NONE = 3'd7;
 
   // Entry words and fields
@@ -169,6 +175,11 @@ module ptr_ord_pipe #(
   reg x2_walk_idle_reg;
   reg x2_walk_busy_reg;
   reg x2_host_match_reg;
+  reg x2_way_live_reg;
+  reg x2_way_lost_reg;
+  reg x2_way_poison_reg;
+  reg x2_state_ok_reg;
+  reg x2_age_ok_reg;
 
   // Results of the two ops ahead
   reg fa_we_reg;
@@ -298,6 +309,13 @@ module ptr_ord_pipe #(
   wire [SLOT_W-1:0] e_expected = e_desc_reg[D_EXPECTED+:SLOT_W];
   wire e_keyed = (e_op == OP_ORDER) || (e_op == OP_MATCH) || (e_op == OP_HOST_DELETE);
 
+  // A clear takes its slot from the way as it stands at X1. Any op that
+  // wrote that way since the clear issued has its entry in a forwarding
+  // register, so the merge below still finds the newest entry of the slot.
+  wire e_clear = (e_op == OP_HOST_CLEAR);
+  wire way_live = check_way_valid && !check_way_lost;
+  wire [SLOT_W-1:0] read_slot = e_clear ? check_way_slot : e_slot;
+
   // Check the entry of every source in parallel
   wire fa_key_match;
   wire fa_busy;
@@ -379,13 +397,13 @@ module ptr_ord_pipe #(
   // The slot compares run beside the key compares to keep ord_status short.
   wire fa_key = fa_we_reg && fa_insert_reg && e_keyed && fa_key_match;
   wire fb_key = fb_we_reg && fb_insert_reg && e_keyed && fb_key_match;
-  wire fa_same_read = (fa_slot_reg == e_slot);
-  wire fb_same_read = (fb_slot_reg == e_slot);
+  wire fa_same_read = (fa_slot_reg == read_slot);
+  wire fb_same_read = (fb_slot_reg == read_slot);
   wire fa_same_fb = (fa_slot_reg == fb_slot_reg);
   wire fa_hit = fa_we_reg && (fa_key || (fb_key ? fa_same_fb : fa_same_read));
   wire fb_hit = fb_we_reg && (fa_key ? fa_same_fb : (fb_key || fb_same_read));
   wire from_ram = !fa_hit && !fb_hit;
-  wire [SLOT_W-1:0] target = fa_key ? fa_slot_reg : fb_key ? fb_slot_reg : e_slot;
+  wire [SLOT_W-1:0] target = fa_key ? fa_slot_reg : fb_key ? fb_slot_reg : read_slot;
   wire [ENTRY_BITS-1:0] merged = fa_hit ? fa_entry_reg : fb_hit ? fb_entry_reg : e_data_reg;
   wire [WORDS-1:0] poison = from_ram ? e_double_reg : {WORDS{1'b0}};
   wire corrected = from_ram && (e_single_reg != {WORDS{1'b0}});
@@ -399,7 +417,7 @@ module ptr_ord_pipe #(
       corrected_words = corrected_words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, e_single_reg[count_word]};
     end
   end
-  wire candidate = !e_keyed || e_hit || fa_key || fb_key;
+  wire candidate = e_clear ? way_live : (!e_keyed || e_hit || fa_key || fb_key);
 
   // Merged entry fields
   wire [WORD_W-1:0] m_state = merged[W_STATE*WORD_W+:WORD_W];
@@ -518,6 +536,11 @@ module ptr_ord_pipe #(
       x2_walk_idle_reg <= walk_idle;
       x2_walk_busy_reg <= walk_busy;
       x2_host_match_reg <= found && (target == e_expected);
+      x2_way_live_reg <= e_clear && way_live;
+      x2_way_lost_reg <= e_clear && check_way_lost;
+      x2_way_poison_reg <= check_way_poison;
+      x2_state_ok_reg <= !poison[W_STATE];
+      x2_age_ok_reg <= !poison[W_STATE] && !poison[W_INSTRUMENT];
     end
   end
 
@@ -552,6 +575,7 @@ module ptr_ord_pipe #(
   wire [`PTR_PRICE_W-1:0] x2_price = x2_desc_reg[D_PRICE+:`PTR_PRICE_W];
   wire [`PTR_QTY_W-1:0] x2_quantity = x2_desc_reg[D_QUANTITY+:`PTR_QTY_W];
   wire [`PTR_MK_W-1:0] x2_match_kind = x2_desc_reg[D_MATCH_KIND+:`PTR_MK_W];
+  wire [SLOT_W-1:0] x2_expected = x2_desc_reg[D_EXPECTED+:SLOT_W];
 
   // X2 entry fields
   wire [WORD_W-1:0] x2_state = x2_entry_reg[W_STATE*WORD_W+:WORD_W];
@@ -564,6 +588,7 @@ module ptr_ord_pipe #(
   wire [SLOT_W-1:0] write_slot;
   wire insert;
   wire delete;
+  wire release_slot;
   wire take_slot;
   wire push_age;
   wire mark_age;
@@ -594,6 +619,9 @@ module ptr_ord_pipe #(
       .applied(x2_applied_reg),
       .match_kind(x2_match_kind),
       .host_match(x2_host_match_reg),
+      .clear_live(x2_way_live_reg),
+      .state_ok(x2_state_ok_reg),
+      .age_ok(x2_age_ok_reg),
       .walk_idle(x2_walk_idle_reg),
       .walk_busy(x2_walk_busy_reg),
       .mark_room(mark_room),
@@ -604,6 +632,7 @@ module ptr_ord_pipe #(
       .write_slot(write_slot),
       .insert(insert),
       .delete(delete),
+      .release_slot(release_slot),
       .take_slot(take_slot),
       .push_age(push_age),
       .mark_age(mark_age),
@@ -649,7 +678,7 @@ module ptr_ord_pipe #(
     end
   end
 
-  // Raise the ECC event of the entry read
+  // Raise the ECC event of the entry read, or the slot a clear lost
   always @(posedge clk) begin
     if (!rst_n) begin
       fault_reg <= {`PTR_FAULT_W{1'b0}};
@@ -673,6 +702,11 @@ module ptr_ord_pipe #(
         fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
         fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
         fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};
+      end else if (x2_active && x2_way_lost_reg) begin
+        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
+        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_SLOT_LOST;
+        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER_KEY;
+        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_expected};
       end
     end
   end
@@ -683,7 +717,7 @@ module ptr_ord_pipe #(
   assign commit_insert = x2_active && insert;
   assign commit_delete = x2_active && delete;
   assign alloc = x2_active && take_slot;
-  assign free_valid = x2_active && delete;
+  assign free_valid = x2_active && (delete || release_slot);
   assign free_slot = x2_target_reg;
   assign age_push_valid = x2_active && push_age;
   assign age_push_account = (x2_op == OP_ORDER) ? x2_account : x2_owner;
@@ -692,10 +726,12 @@ module ptr_ord_pipe #(
   assign walk_done = x2_active && (x2_op == OP_WALK);
   assign walk_epoch = x2_desc_reg[D_EPOCH];
   assign walk_leftover = leftover;
-  assign host_done = x2_active && ((x2_op == OP_HOST_READ) || (x2_op == OP_HOST_CHECK) || (x2_op == OP_HOST_DELETE));
+  assign host_done = x2_active && ((x2_op == OP_HOST_READ) || (x2_op == OP_HOST_CHECK) || (x2_op == OP_HOST_DELETE) ||
+      (x2_op == OP_HOST_CLEAR));
   assign host_deleted = delete;
   assign host_poison = (x2_poison_reg != {WORDS{1'b0}});
   assign host_poison_key = x2_poison_reg[W_STATE] || x2_poison_reg[W_CLORD];
+  assign host_way_poison = x2_way_poison_reg;
   assign host_entry = x2_entry_reg;
 
   // Match result fields

@@ -17,6 +17,8 @@ module ptr_ord_record #(
     input wire [4*BUCKET_W-1:0] alloc_bucket,
     input wire [SESSION_W-1:0] alloc_session,
     input wire [`PTR_CLORD_W-1:0] alloc_clord,
+    input wire alloc_clear,
+    input wire [3:0] alloc_way,
     // Decoded key table data, the cycle after alloc
     input wire [ROW_BITS-1:0] read_data,
     input wire [ROW_WORDS-1:0] read_single,
@@ -41,6 +43,11 @@ module ptr_ord_record #(
     output wire [3:0] load_single,
     output wire [3:0] load_double,
     output wire [4*BUCKET_W-1:0] bucket,
+    // Way named by a clear, as it stands now
+    output wire way_valid,
+    output wire [SLOT_W-1:0] way_slot,
+    output wire way_lost,
+    output wire way_poison,
     // Bucket writes proposed at commit
     output wire [3:0] update_en,
     output wire [ROW_BITS-1:0] update_data,
@@ -68,6 +75,8 @@ module ptr_ord_record #(
   reg [ROW_BITS-1:0] data_reg;
   reg [ROW_WORDS-1:0] poison_reg;
   reg [BANKS-1:0] dirty_reg;
+  reg clear_reg;
+  reg [3:0] way_reg;
 
   reg [BANKS-1:0] snoop;
   reg [ROW_BITS-1:0] view_data;
@@ -105,6 +114,8 @@ module ptr_ord_record #(
   reg [WORD_W-1:0] word1;
   reg poison0;
   reg poison1;
+  wire [WORD_W-1:0] clear_word1;
+  wire [1:0] clear_poison;
 
   // Find writes that land on the held buckets this cycle
   always @(*) begin
@@ -120,11 +131,13 @@ module ptr_ord_record #(
       busy_reg  <= 1'b0;
       load_reg  <= 1'b0;
       dirty_reg <= {BANKS{1'b0}};
+      clear_reg <= 1'b0;
     end else begin
       if (alloc) begin
         busy_reg  <= 1'b1;
         load_reg  <= 1'b1;
         dirty_reg <= {BANKS{1'b0}};
+        clear_reg <= alloc_clear;
       end else begin
         load_reg <= 1'b0;
         if (release_record) begin
@@ -147,6 +160,7 @@ module ptr_ord_record #(
       bucket_reg  <= alloc_bucket;
       session_reg <= alloc_session;
       clord_reg   <= alloc_clord;
+      way_reg     <= alloc_way;
     end
     for (hold_bank = 0; hold_bank < BANKS; hold_bank = hold_bank + 1) begin
       if (snoop[hold_bank]) begin
@@ -244,6 +258,13 @@ module ptr_ord_record #(
       modified[insert_bank] = 1'b1;
     end
 
+    // A clear empties its way whatever it holds
+    if (clear_reg) begin
+      update_data_value[way_reg*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
+      update_poison_value[2*way_reg+:2] = 2'b00;
+      modified[way_reg[3:2]] = 1'b1;
+    end
+
     for (update_bank = 0; update_bank < BANKS; update_bank = update_bank + 1) begin
       for (update_way = 0; update_way < WAYS; update_way = update_way + 1) begin
         if (commit_delete && way_match[update_bank*WAYS+update_way]) begin
@@ -261,6 +282,14 @@ module ptr_ord_record #(
   assign maybe = maybe_value;
   assign full = full_value;
   assign bucket = bucket_reg;
+
+  // Read the cleared way
+  assign clear_word1 = view_data[way_reg*WAY_BITS+WORD_W+:WORD_W];
+  assign clear_poison = view_poison[2*way_reg+:2];
+  assign way_valid = clear_word1[WAY_VALID_BIT];
+  assign way_slot = clear_word1[WAY_SLOT_LSB+:SLOT_W];
+  assign way_lost = clear_poison[1];
+  assign way_poison = |clear_poison;
 
   // Report read errors of the banks that no write replaced
   genvar bank;

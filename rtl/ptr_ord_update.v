@@ -30,6 +30,9 @@ module ptr_ord_update #(
     input wire applied,
     input wire [`PTR_MK_W-1:0] match_kind,
     input wire host_match,
+    input wire clear_live,
+    input wire state_ok,
+    input wire age_ok,
     input wire walk_idle,
     input wire walk_busy,
     input wire mark_room,
@@ -42,6 +45,7 @@ module ptr_ord_update #(
     output reg [SLOT_W-1:0] write_slot,
     output reg insert,
     output reg delete,
+    output reg release_slot,
     output reg take_slot,
     output reg push_age,
     output reg mark_age,
@@ -56,6 +60,7 @@ module ptr_ord_update #(
   localparam [2:0] OP_MATCH = 3'd1;
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
+  localparam [2:0] OP_HOST_CLEAR = 3'd6;
 
   // Entry words and fields
   localparam W_STATE = 0;
@@ -105,6 +110,7 @@ module ptr_ord_update #(
     write_slot = target;
     insert = 1'b0;
     delete = 1'b0;
+    release_slot = 1'b0;
     take_slot = 1'b0;
     push_age = 1'b0;
     mark_age = 1'b0;
@@ -206,6 +212,17 @@ module ptr_ord_update #(
           write = 1'b1;
           delete = 1'b1;
           mark_age = (pending != `PTR_PEND_NONE) && age_valid;
+        end
+      end
+
+      // Free the slot only when its entry shows it in use, because a slot
+      // freed twice would later hold two orders.
+      OP_HOST_CLEAR: begin
+        if (clear_live) begin
+          write = 1'b1;
+          release_slot = state_ok && entry[W_STATE*WORD_W+VALID_BIT];
+          mark_age = age_ok && (pending != `PTR_PEND_NONE) && age_valid;
+          next_entry = {ENTRY_BITS{1'b0}};
         end
       end
 

@@ -91,7 +91,7 @@
 #define PTR_TBL_EXCH_SEQ 9u
 #define PTR_TBL_CLIENT_SEQ 10u
 
-/* Further table codes seen only in the error log */
+/* Further table codes, seen in the error log; the order key also takes clear way */
 #define PTR_TBL_ORDER_KEY 11u
 #define PTR_TBL_FREE_LIST 12u
 #define PTR_TBL_AGE 13u
@@ -104,6 +104,7 @@
 #define PTR_OP_SNAPSHOT 4u
 #define PTR_OP_RESTORE 5u
 #define PTR_OP_INVALIDATE 6u
+#define PTR_OP_CLEAR_WAY 7u
 
 /* Completion status codes */
 #define PTR_CMD_OK 0u
@@ -112,6 +113,11 @@
 #define PTR_CMD_NOT_FOUND 3u
 #define PTR_CMD_ECC 4u
 #define PTR_CMD_REFUSED 5u
+
+/* Order-key way of a clear-way command: bank above the bucket in TBL_INDEX, way in TBL_KEY */
+#define PTR_ORDER_KEY_BANKS 4u
+#define PTR_ORDER_KEY_WAYS 4u
+#define PTR_ORDER_KEY_BUCKETS(num_orders) ((uint32_t)(num_orders) / 8u)
 
 /* Session entry, data word 0 */
 #define PTR_SESSION_ACCOUNT_POS 0u
@@ -308,6 +314,11 @@ static inline uint32_t ptr_tbl_cmd(uint32_t op, uint32_t table, uint32_t bank)
     return ((op << PTR_TBL_CMD_OP_POS) & PTR_TBL_CMD_OP_MASK) |
            ((table << PTR_TBL_CMD_TABLE_POS) & PTR_TBL_CMD_TABLE_MASK) |
            ((bank << PTR_TBL_CMD_BANK_POS) & PTR_TBL_CMD_BANK_MASK);
+}
+
+static inline uint32_t ptr_order_key_index(uint32_t num_orders, uint32_t bank, uint32_t bucket)
+{
+    return bank * PTR_ORDER_KEY_BUCKETS(num_orders) + bucket;
 }
 
 static inline uint32_t ptr_mc_cmd(uint32_t scope, uint32_t index)

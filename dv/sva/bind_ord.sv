@@ -48,6 +48,8 @@ bind ptr_ord_record ptr_ord_record_checker #(
     .commit(commit),
     .commit_insert(commit_insert),
     .commit_delete(commit_delete),
+    .clear(clear_reg),
+    .clear_way(way_reg),
     .insert_found(insert_found),
     .way_match(way_match),
     .view_data(view_data),

@@ -143,6 +143,8 @@ module ptr_ord_record_checker #(
     input logic commit,
     input logic commit_insert,
     input logic commit_delete,
+    input logic clear,
+    input logic [3:0] clear_way,
     input logic insert_found,
     input logic [15:0] way_match,
     input logic [ROW_BITS-1:0] view_data,
@@ -157,9 +159,11 @@ module ptr_ord_record_checker #(
 
   logic [WAYS-1:0] way_kept;
   logic [WAYS-1:0] way_was_free;
+  logic [WAYS-1:0] way_cleared;
 
   // A way may change only if it was free or held the deleted key
   always_comb begin
+    way_cleared = clear ? WAYS'(1) << clear_way : '0;
     for (int way = 0; way < WAYS; way++) begin
       way_was_free[way] = !view_data[way*WAY_BITS+VALID_BIT] && !view_poison[2*way+1];
       way_kept[way] = (update_data[way*WAY_BITS+:WAY_BITS] == view_data[way*WAY_BITS+:WAY_BITS]) &&
@@ -180,6 +184,15 @@ module ptr_ord_record_checker #(
   insert_never_evicts :
   assert property (@(posedge clk) disable iff (!rst_n) commit && commit_insert |-> insert_found);
 
+  // A clear empties its way with good check bits and changes nothing else
+  clear_empties_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && clear |-> update_data[clear_way*WAY_BITS+:WAY_BITS] == '0 && update_poison[2*clear_way+:2] == '0);
+
+  clear_only_its_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && clear |-> !commit_insert && !commit_delete && (~way_kept & ~way_cleared) == '0);
+
   // A delete removes exactly the one way of its key
   delete_finds_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) commit && commit_delete |-> $onehot(
@@ -188,6 +201,6 @@ module ptr_ord_record_checker #(
 
   only_free_or_deleted_ways_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> (~way_kept & ~way_was_free & ~(commit_delete ? way_match : '0)) == '0);
+      commit |-> (~way_kept & ~way_was_free & ~way_cleared & ~(commit_delete ? way_match : '0)) == '0);
 
 endmodule

@@ -24,7 +24,7 @@ FAULT_VALID_BIT, FAULT_GLOBAL_BIT = 55, 54
 CAUSE_ECC_SINGLE, CAUSE_ECC_DOUBLE = 0x01, 0x02
 CAUSE_AGE_EXPIRED, CAUSE_SLOT_LOST, CAUSE_AGE_LOST = 0x07, 0x08, 0x09
 TBL_ORDER, TBL_ORDER_KEY, TBL_FREE_LIST, TBL_AGE = 5, 11, 12, 13
-HOP_READ, HOP_WRITE, HOP_INVALIDATE = 1, 2, 6
+HOP_READ, HOP_WRITE, HOP_INVALIDATE, HOP_CLEAR_WAY = 1, 2, 6, 7
 HST_OK, HST_BAD_COMMAND, HST_BAD_INDEX, HST_NOT_FOUND, HST_ECC = 0, 1, 2, 3, 4
 
 
@@ -263,8 +263,10 @@ class OrdBench:
         message = self.messages.get(cycle - C_OP)
         return message is not None and not message.void and not message.generated
 
-    def host(self, op, index, table=TBL_ORDER):
-        self.host_request = {"op": op, "index": index, "table": table, "sent": None, "response": None}
+    def host(self, op, index, table=TBL_ORDER, key=0, on_response=None):
+        """Send one host command; on_response runs before the outputs of its response cycle are checked."""
+        self.host_request = {"op": op, "index": index, "table": table, "key": key, "sent": None, "response": None,
+                             "on_response": on_response}
         return self.host_request
 
     def mass_cancel(self, scope, index):
@@ -343,6 +345,7 @@ class OrdBench:
             drive("host_req_table", self.host_request["table"])
             drive("host_req_op", self.host_request["op"])
             drive("host_req_index", self.host_request["index"])
+            drive("host_req_key", self.host_request["key"])
             self.host_request["sent"] = t
         drive("host_req_valid", host_valid)
 
@@ -371,6 +374,17 @@ class OrdBench:
         """
         dut = self.outputs
         t = self.cycle
+
+        # Host response, first, so that a clear way lands in the model before
+        # the ops that issued after it are checked
+        if int(dut.host_rsp_valid.value):
+            response = (t, int(dut.host_rsp_status.value), int(dut.host_rsp_data.value))
+            self.host_responses.append(response)
+            if self.host_request is not None:
+                self.host_request["response"] = response
+                if self.host_request["on_response"] is not None:
+                    self.host_request["on_response"](response)
+                self.host_request = None
 
         # Generated cancel of a walker mark issued five cycles ago
         if int(dut.gc_push_valid.value):
@@ -425,16 +439,10 @@ class OrdBench:
             self.pending_results[t + 4] = match
             self.match_active = None
 
-        # Faults, host responses and mass-cancel completion
+        # Faults and mass-cancel completion
         fault = int(dut.fault.value)
         if (fault >> FAULT_VALID_BIT) & 1:
             self.faults.append(decode_fault(t, fault))
-        if int(dut.host_rsp_valid.value):
-            response = (t, int(dut.host_rsp_status.value), int(dut.host_rsp_data.value))
-            self.host_responses.append(response)
-            if self.host_request is not None:
-                self.host_request["response"] = response
-                self.host_request = None
         if int(dut.mc_done.value):
             self.mc_done_cycles.append(t)
             self.mc_scope = None

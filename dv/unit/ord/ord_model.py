@@ -249,6 +249,20 @@ class OrderModel:
         del self.entries[key]
         self.keys.delete(key)
 
+    def clear_way(self, bank, index, way, slot_readable=True):
+        """Empty one key way as a clear way does; return the key it held.
+
+        With an unreadable slot number the order entry stays where it is,
+        and only its key goes.
+        """
+        key = self.keys.bucket(bank, index)[way]
+        if key is not None:
+            if slot_readable:
+                self.delete(key)
+            else:
+                self.keys.delete(key)
+        return key
+
     def mark_cancel(self, key):
         self.entries[key].pending = PEND_CANCEL
 

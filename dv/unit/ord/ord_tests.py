@@ -12,11 +12,13 @@ from ord_bench import (
     CAUSE_ECC_SINGLE,
     CAUSE_AGE_LOST,
     CAUSE_SLOT_LOST,
+    HOP_CLEAR_WAY,
     HOP_INVALIDATE,
     HOP_READ,
     HOP_WRITE,
     HST_BAD_COMMAND,
     HST_BAD_INDEX,
+    HST_ECC,
     HST_NOT_FOUND,
     HST_OK,
     TBL_AGE,
@@ -45,6 +47,7 @@ from ord_model import (
     OST_OK,
     OST_PENDING,
     OST_TOO_SMALL,
+    OST_UNKNOWN,
     PEND_CANCEL,
     PEND_NEW,
     PEND_REPLACE,
@@ -654,6 +657,175 @@ async def test_host(dut):
     await bench.run_until_idle()
     bench.check(again.status == OST_OK, f"new after invalidate: {again.status}")
     bench.log.info("host read, bad index, bad command, not found, foreign table and invalidate checked")
+    bench.scan_tables()
+    bench.finish()
+
+
+async def clear_way(bench, bank, index, way, on_response=None, wait=200, settle=8):
+    """Send a clear way for one key way, step until its response, then let its writes and events land."""
+    request = bench.host(HOP_CLEAR_WAY, (bank << bench.bucket_w) | index, TBL_ORDER_KEY, key=way,
+                         on_response=on_response)
+    for _ in range(wait):
+        await bench.step()
+        if request["response"] is not None:
+            await bench.step(settle)
+            return request["response"]
+    bench.host_request = None
+    return None
+
+
+def way_words(bench, bank, index, way):
+    ram = bench.key_ram(bank)
+    return [bench.macro_word(ram, index, 2 * way + word).value.to_unsigned() for word in range(2)]
+
+
+@cocotb.test()
+async def test_clear_way(dut):
+    """Clear way on a clean way with a request pending, an empty way, bad indices and uncorrectable ways."""
+    bench = await new_bench(dut)
+    timeout = 400
+    bench.age_timeout = timeout
+    keys = [(26, 66000 + index) for index in range(4)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=7)
+    await bench.run_until_idle()
+    for key in keys[1:]:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    where = {key: bench.slot_of(key) for key in keys}
+    start = bench.cycle
+
+    # Clean way whose order still waits for its ack
+    slot, bank, index, way = where[keys[0]]
+    response = await clear_way(bench, bank, index, way, lambda _: bench.model.clear_way(bank, index, way))
+    bench.check(response is not None and response[1] == HST_OK, f"clear of a clean way: {response}")
+    bench.check(way_words(bench, bank, index, way) == [0, 0], f"cleared way holds {way_words(bench, bank, index, way)}")
+    bench.check(all(word == 0 for word in bench.peek_entry(slot)), f"slot {slot} still holds {bench.peek_entry(slot)}")
+    bench.send_match(MK_ACK_NEW, keys[0])
+    again = bench.send_order(OPK_NEW, keys[0], account=7)
+    await bench.run_until_idle()
+    bench.check(again.status == OST_OK, f"new order after the clear: status {again.status}")
+    bench.check(bench.slot_of(keys[0])[0] == slot, f"slot {slot} was not handed out again: {bench.slot_of(keys[0])}")
+    bench.send_match(MK_ACK_NEW, keys[0])
+    await bench.run_until_idle()
+    bench.log.info("clean way bank %d bucket %d way %d cleared, slot %d freed and reused", bank, index, way, slot)
+
+    # An empty way, then indices and ways outside the table
+    response = await clear_way(bench, bank, index, 3, lambda _: bench.model.clear_way(bank, index, 3))
+    bench.check(response is not None and response[1] == HST_OK, f"clear of an empty way: {response}")
+    for label, request in (("bucket", (HOP_CLEAR_WAY, bench.num_orders // 2, 0)),
+                           ("way", (HOP_CLEAR_WAY, index, 4)),
+                           ("op", (HOP_READ, index, 0))):
+        request = bench.host(request[0], request[1], TBL_ORDER_KEY, key=request[2])
+        for _ in range(60):
+            await bench.step()
+            if request["response"] is not None:
+                break
+        want = HST_BAD_COMMAND if label == "op" else HST_BAD_INDEX
+        bench.check(request["response"] is not None and request["response"][1] == want,
+                    f"clear way with a bad {label}: {request['response']}")
+
+    # Uncorrectable key word: the order goes, and single-bit errors in another bank are counted per word
+    slot, bank, index, way = where[keys[1]]
+    other = (bank + 1) % 4
+    start_key = bench.cycle
+    await bench.flip(bench.key_ram(bank), index, 2 * way, [3, 17])
+    await bench.flip(bench.key_ram(other), index, 6, [5])
+    await bench.flip(bench.key_ram(other), index, 7, [9])
+    response = await clear_way(bench, bank, index, way, lambda _: bench.model.clear_way(bank, index, way))
+    bench.check(response is not None and response[1] == HST_ECC, f"clear of a way with a bad key word: {response}")
+    bench.check(way_words(bench, bank, index, way) == [0, 0], "way with a bad key word not cleared")
+    bench.check(way_words(bench, other, index, 3) == [0, 0], f"bank {other} not corrected")
+    doubles = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start_key)
+    singles = bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start_key)
+    bench.check(not doubles, f"the clear reported the way it rewrote: {doubles}")
+    bench.check([(f.entry, f.words) for f in singles] == [((other << bench.bucket_w) | index, 2)],
+                f"corrected words of the clear's read: {singles}")
+    bench.log.info("way with an uncorrectable key word cleared, order in slot %d deleted; %s", slot, singles)
+
+    # Uncorrectable slot word: the slot is lost and logged
+    slot, bank, index, way = where[keys[2]]
+    start_key = bench.cycle
+    await bench.flip(bench.key_ram(bank), index, 2 * way + 1, [0, 31])
+    response = await clear_way(bench, bank, index, way,
+                               lambda _: bench.model.clear_way(bank, index, way, slot_readable=False))
+    bench.check(response is not None and response[1] == HST_ECC, f"clear of a way with a bad slot word: {response}")
+    bench.check(way_words(bench, bank, index, way) == [0, 0], "way with a bad slot word not cleared")
+    lost = bench.faults_of(CAUSE_SLOT_LOST, since=start_key)
+    bench.check([(f.table, f.entry, f.global_scope) for f in lost] == [(TBL_ORDER_KEY, (bank << bench.bucket_w) | index, 0)],
+                f"slot lost events {lost}")
+    bench.check(not bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start_key), "the clear reported its own way")
+    bench.log.info("way with an uncorrectable slot word cleared, slot %d lost: %s", slot, lost)
+
+    # No request of a cleared order expires
+    await bench.step(timeout + 40)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED, since=start)
+    bench.check(not expired, f"expired requests after the clears: {expired}")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_clear_way_race(dut):
+    """Clear way racing a cancel, a fill and a new order on the same bucket, at every offset."""
+    bench = await new_bench(dut)
+    timeout = 3000
+    bench.age_timeout = timeout
+    start = bench.cycle
+    seen = {}
+    for trial, delta in enumerate(range(-6, 8)):
+        # A resting order, then its cancel and a fill around the clear of its way
+        key = (27, 67000 + trial)
+        bench.send_order(OPK_NEW, key, account=9, quantity=10)
+        await bench.run_until_idle()
+        bench.send_match(MK_ACK_NEW, key)
+        await bench.run_until_idle()
+        _, bank, index, way = bench.slot_of(key)
+        cancel = bench.send_order(OPK_CANCEL, key, account=9)
+        fill = bench.send_match(MK_FILL, key, 1, at=cancel.c0 + 13 + delta)
+        await bench.step(cancel.c0 + 7 + delta - bench.cycle)
+        cleared = []
+        response = await clear_way(bench, bank, index, way,
+                                   lambda _: cleared.append(bench.model.clear_way(bank, index, way)))
+        await bench.run_until_idle()
+        bench.check(response is not None and response[1] == HST_OK, f"trial {trial}: clear {response}")
+        order_side = "cancel before" if cancel.status == OST_OK else "cancel after"
+        bench.check(cancel.status in (OST_OK, OST_UNKNOWN), f"trial {trial}: cancel status {cancel.status}")
+        fill_side = "fill before" if fill.expected and fill.expected[0] else "fill after"
+        for name in (order_side, fill_side):
+            seen[name] = seen.get(name, 0) + 1
+
+        # A new order aimed at the very way being cleared
+        fresh = (28, 68000 + trial)
+        candidates, loads = bench.model.keys.loads(fresh)
+        bank = loads.index(min(loads))
+        index = candidates[bank]
+        way = bench.model.keys.bucket(bank, index).index(None)
+        new = bench.send_order(OPK_NEW, fresh, account=9)
+        await bench.step(new.c0 + 7 + delta - bench.cycle)
+        cleared = []
+        response = await clear_way(bench, bank, index, way,
+                                   lambda _: cleared.append(bench.model.clear_way(bank, index, way)))
+        await bench.run_until_idle()
+        bench.check(response is not None and response[1] == HST_OK, f"trial {trial}: clear {response}")
+        name = "new inserted then cleared" if cleared == [fresh] else "new after"
+        seen[name] = seen.get(name, 0) + 1
+        bench.log.info("offset %+d: %s, %s, %s", delta, order_side, fill_side, name)
+
+        # Answer what the clears left, so that only a request they failed to mark could expire
+        for key, entry in list(bench.model.entries.items()):
+            if entry.pending == PEND_NEW:
+                bench.send_match(MK_ACK_NEW, key)
+            elif entry.pending == PEND_CANCEL:
+                bench.send_match(MK_CANCEL_ACK, key)
+        await bench.run_until_idle()
+
+    await bench.step(timeout + 40)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED, since=start)
+    bench.check(not expired, f"expired requests: {expired}")
+    bench.log.info("outcomes %s", seen)
+    for name in ("cancel before", "cancel after", "fill before", "fill after", "new inserted then cleared", "new after"):
+        bench.check(seen.get(name, 0) > 0, f"no trial saw {name}: {seen}")
     bench.scan_tables()
     bench.finish()
 

@@ -53,6 +53,8 @@ CORE_TESTS = [
     "test_reset_in_traffic",
     "test_age_lost",
     "test_list_scrub",
+    "test_clear_way",
+    "test_clear_way_race",
 ]
 
 SIZES = {
