@@ -99,8 +99,8 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
      - Scrub never waits for the egress; only mass-cancel marking is
        deferred.
      - ``scrub_period[max]`` (``make scrub``), with ``m_client`` held and
-       feedback at full rate: every table corrected within 2^20 cycles and
-       each error counted once
+       feedback at full rate: every table corrected within 505,860 cycles,
+       and each of the 21 planted errors counted once
    * - One hash over 8,192 buckets of four ways rejects about 20 percent of
        orders at the rated load, the first near 3,700 open orders.
      - High

@@ -53,7 +53,8 @@ Units
    * - ``ptr_ord``
      - order key table, order data table, free-slot list, age queue
      - Key lookup, duplicate detection, insert, update, delete, feedback
-       match, age timer, walker and mass cancel
+       match, age timer, walker and mass cancel, host read, invalidate and
+       clear way
    * - ``ptr_fb``
      - feedback sequence table, feedback multiplier
      - Frames and parses ``s_fb``, session lookup, increase, match and

@@ -24,6 +24,7 @@ rtl/ptr_ord_free.v
 rtl/ptr_ord_scrub.v
 rtl/ptr_ord_age.v
 rtl/ptr_ord_faults.v
+rtl/ptr_ord_report.v
 rtl/ptr_ord_pipe.v
 rtl/ptr_ord_track.v
 rtl/ptr_ord_host.v

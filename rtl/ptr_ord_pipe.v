@@ -122,16 +122,11 @@ module ptr_ord_pipe #(
   localparam W_STATE = 0;
   localparam W_CLORD = 1;
   localparam W_INSTRUMENT = 2;
-  localparam W_PRICE = 3;
-  localparam W_TOTAL = 4;
   localparam W_EXECUTED = 5;
-  localparam W_NEW_PRICE = 6;
-  localparam W_NEW_TOTAL = 7;
   localparam SESSION_LSB = 0;
   localparam VALID_BIT = 16;
   localparam CLOSED_BIT = 17;
   localparam PENDING_LSB = 18;
-  localparam SIDE_BIT = 20;
   localparam ACCOUNT_LSB = 21;
   localparam AGE_INDEX_LSB = 16;
 
@@ -191,16 +186,6 @@ module ptr_ord_pipe #(
   reg [SLOT_W-1:0] fb_slot_reg;
   reg [ENTRY_BITS-1:0] fb_entry_reg;
 
-  // Outputs held in registers
-  reg mres_valid_reg;
-  reg mres_found_reg;
-  reg mres_applied_reg;
-  reg mres_error_reg;
-  reg [ENTRY_BITS-1:0] mres_entry_reg;
-  reg gc_valid_reg;
-  reg [ENTRY_BITS-1:0] gc_entry_reg;
-  reg [`PTR_MC_SCOPE_W-1:0] gc_scope_reg;
-  reg [`PTR_FAULT_W-1:0] fault_reg;
 
   wire [DESC_W-1:0] issue_desc;
   wire ram_write;
@@ -544,24 +529,6 @@ module ptr_ord_pipe #(
     end
   end
 
-  // Return the match result, the entry as it was
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mres_valid_reg <= 1'b0;
-    end else begin
-      mres_valid_reg <= x1_active && (e_op == OP_MATCH);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x1_active && (e_op == OP_MATCH)) begin
-      mres_found_reg   <= found;
-      mres_applied_reg <= applied;
-      mres_error_reg   <= lookup_error;
-      mres_entry_reg   <= found ? merged : {ENTRY_BITS{1'b0}};
-    end
-  end
-
   // X2 descriptor fields
   wire x2_active = x2_valid_reg && read_cycle;
   wire [2:0] x2_op = x2_desc_reg[D_OP+:3];
@@ -662,55 +629,6 @@ module ptr_ord_pipe #(
     end
   end
 
-  // Send the generated cancel of a marked order
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gc_valid_reg <= 1'b0;
-    end else begin
-      gc_valid_reg <= x2_active && gc_mark;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x2_active && gc_mark) begin
-      gc_entry_reg <= x2_entry_reg;
-      gc_scope_reg <= mc_scope;
-    end
-  end
-
-  // Raise the ECC event of the entry read, or the slot a clear lost
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fault_reg <= {`PTR_FAULT_W{1'b0}};
-    end else begin
-      fault_reg <= {`PTR_FAULT_W{1'b0}};
-      if (x2_active && x2_candidate_reg && (x2_poison_reg != {WORDS{1'b0}})) begin
-        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_DOUBLE;
-        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};
-        if (x2_op == OP_ORDER) begin
-          fault_reg[`PTR_FAULT_ACCOUNT] <= {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, x2_account};
-        end else if (!x2_poison_reg[W_STATE] && x2_state[VALID_BIT]) begin
-          fault_reg[`PTR_FAULT_ACCOUNT] <= {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, x2_owner};
-        end else begin
-          fault_reg[`PTR_FAULT_GLOBAL] <= 1'b1;
-        end
-      end else if (x2_active && x2_candidate_reg && x2_corrected_reg) begin
-        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_reg[`PTR_FAULT_WORDS] <= x2_corrected_words_reg;
-        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
-        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};
-      end else if (x2_active && x2_way_lost_reg) begin
-        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_SLOT_LOST;
-        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER_KEY;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_expected};
-      end
-    end
-  end
-
   // X2 results
   assign commit_record_valid = x2_active && (x2_record != RECORD_NONE);
   assign commit_record = x2_record;
@@ -734,30 +652,54 @@ module ptr_ord_pipe #(
   assign host_way_poison = x2_way_poison_reg;
   assign host_entry = x2_entry_reg;
 
-  // Match result fields
-  assign mres_valid = mres_valid_reg;
-  assign mres_found = mres_found_reg;
-  assign mres_applied = mres_applied_reg;
-  assign mres_error = mres_error_reg;
-  assign mres_account = mres_entry_reg[W_STATE*WORD_W+ACCOUNT_LSB+:SESSION_W];
-  assign mres_instrument = mres_entry_reg[W_INSTRUMENT*WORD_W+:INSTR_W];
-  assign mres_side = mres_entry_reg[W_STATE*WORD_W+SIDE_BIT];
-  assign mres_price = mres_entry_reg[W_PRICE*WORD_W+:WORD_W];
-  assign mres_quantity = mres_entry_reg[W_TOTAL*WORD_W+:WORD_W];
-  assign mres_executed = mres_entry_reg[W_EXECUTED*WORD_W+:WORD_W];
-  assign mres_pending = mres_entry_reg[W_STATE*WORD_W+PENDING_LSB+:`PTR_PEND_W];
-  assign mres_new_price = mres_entry_reg[W_NEW_PRICE*WORD_W+:WORD_W];
-  assign mres_new_quantity = mres_entry_reg[W_NEW_TOTAL*WORD_W+:WORD_W];
-  assign mres_closed = mres_entry_reg[W_STATE*WORD_W+CLOSED_BIT];
-
-  // Generated cancel fields
-  assign gc_push_valid = gc_valid_reg;
-  assign gc_push_session = gc_entry_reg[W_STATE*WORD_W+SESSION_LSB+:SESSION_W];
-  assign gc_push_clord = gc_entry_reg[W_CLORD*WORD_W+:WORD_W];
-  assign gc_push_instrument = gc_entry_reg[W_INSTRUMENT*WORD_W+:INSTR_W];
-  assign gc_push_side = gc_entry_reg[W_STATE*WORD_W+SIDE_BIT];
-  assign gc_push_scope = gc_scope_reg;
-
-  assign fault = fault_reg;
+  // Report match results, generated cancels and errors
+  ptr_ord_report #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .SESSION_W (SESSION_W),
+      .INSTR_W   (INSTR_W)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .match_valid(x1_active && (e_op == OP_MATCH)),
+      .match_found(found),
+      .match_applied(applied),
+      .match_error(lookup_error),
+      .match_entry(merged),
+      .mark_valid(x2_active && gc_mark),
+      .mark_entry(x2_entry_reg),
+      .mark_scope(mc_scope),
+      .event_valid(x2_active && x2_candidate_reg),
+      .event_poison(x2_poison_reg != {WORDS{1'b0}}),
+      .event_corrected(x2_corrected_reg),
+      .event_words(x2_corrected_words_reg),
+      .event_owner_known(!x2_poison_reg[W_STATE] && x2_state[VALID_BIT]),
+      .event_order(x2_op == OP_ORDER),
+      .event_account(x2_account),
+      .event_owner(x2_owner),
+      .event_slot(x2_target_reg),
+      .event_lost(x2_active && x2_way_lost_reg),
+      .event_index(x2_expected),
+      .mres_valid(mres_valid),
+      .mres_found(mres_found),
+      .mres_applied(mres_applied),
+      .mres_error(mres_error),
+      .mres_account(mres_account),
+      .mres_instrument(mres_instrument),
+      .mres_side(mres_side),
+      .mres_price(mres_price),
+      .mres_quantity(mres_quantity),
+      .mres_executed(mres_executed),
+      .mres_pending(mres_pending),
+      .mres_new_price(mres_new_price),
+      .mres_new_quantity(mres_new_quantity),
+      .mres_closed(mres_closed),
+      .gc_push_valid(gc_push_valid),
+      .gc_push_session(gc_push_session),
+      .gc_push_clord(gc_push_clord),
+      .gc_push_instrument(gc_push_instrument),
+      .gc_push_side(gc_push_side),
+      .gc_push_scope(gc_push_scope),
+      .fault(fault)
+  );
 
 endmodule

@@ -19,6 +19,7 @@ SOURCES = [
     RTL / "ptr_ord_record.v",
     RTL / "ptr_ord_check.v",
     RTL / "ptr_ord_update.v",
+    RTL / "ptr_ord_report.v",
     RTL / "ptr_ord_pipe.v",
     RTL / "ptr_ord_scrub.v",
     RTL / "ptr_ord_free.v",
