@@ -71,7 +71,8 @@ Units
 Shared modules: ``ptr_ram`` (one-port RAM wrapper, flops up to 4,096 bits,
 ``fakeram7_2048x39`` tiles above), ``ptr_secded_enc`` and ``ptr_secded_dec``
 (Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
-stages) and ``ptr_framer``.
+stages), ``ptr_framer`` and ``ptr_seq_engine`` (the sequence tables' port,
+host access and scrub).
 
 Timebase and phase
 ------------------
@@ -399,6 +400,50 @@ are read and written in one access across parallel macros.
      - ptr_ord
      - 32,768 and 16,384
      - 1
+
+Sequence tables
+---------------
+
+The four per-session sequence tables share one engine, ``ptr_seq_engine``.
+The owning unit keeps the RAM, the SECDED coders and the message timing,
+and the engine does the rest: the init sweep, the port arbitration, host
+reads and writes, and the scrub walk. ``ptr_egress`` runs both outbound
+tables from one engine, so a scrub read visits the same index of both.
+
+A message reads its entry and writes the same entry a few cycles later. The
+port goes, in this order, to the init sweep, the message read, the message
+write, a scrub write-back, a host op and a scrub read. A host op or scrub
+read starts only in a cycle that the unit allows, and takes three cycles:
+read, decode and check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Message read
+     - Message write
+     - Background op may start
+   * - Inbound sequence
+     - ``c2``
+     - ``c9``
+     - Odd cycles other than ``c7`` and ``c9``
+   * - Feedback sequence
+     - First read cycle after the frame passes its checks
+     - Three cycles after the read
+     - Write cycles with no frame waiting or in flight
+   * - Exchange and client sequence
+     - ``c17``
+     - ``c20``
+     - No outcome in ``c17`` to ``c20``
+
+A table stores the number minus one, so the zero word of the init sweep
+reads as 1. Host writes subtract one and host reads add one. A host write
+that lands on an entry between a message's read and its write cancels the
+message's write, so the host value is kept. In the check cycle a scrub or
+host read writes back a corrected word, or the raw data of an uncorrectable
+one with new check bits, so that each uncorrectable entry is reported once.
+A message access in that cycle takes the port and the write-back is dropped,
+and the scrubber finds the error again on its next pass.
 
 Scrub
 -----

@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top ptr_ingress_formal -I . ptr_defs.vh ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_framer.v ptr_ingress_seq.v ptr_ingress.v ptr_formal_props.sv ptr_ingress_formal.sv
+read_slang --top ptr_ingress_formal -I . ptr_defs.vh ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_framer.v ptr_seq_engine.v ptr_ingress_seq.v ptr_ingress.v ptr_formal_props.sv ptr_ingress_formal.sv
 prep -top ptr_ingress_formal
 flatten
 memory_map
@@ -29,6 +29,7 @@ opt -fast
 ../rtl/ptr_secded_enc.v
 ../rtl/ptr_secded_dec.v
 ../rtl/ptr_framer.v
+../rtl/ptr_seq_engine.v
 ../rtl/ptr_ingress_seq.v
 ../rtl/ptr_ingress.v
 ../dv/sva/ptr_formal_props.sv

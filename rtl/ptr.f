@@ -6,6 +6,7 @@ rtl/ptr_fifo.v
 rtl/ptr_skid.v
 rtl/ptr_mul32.v
 rtl/ptr_framer.v
+rtl/ptr_seq_engine.v
 rtl/ptr_ingress_seq.v
 rtl/ptr_ingress.v
 rtl/ptr_ref_table.v

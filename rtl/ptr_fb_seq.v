@@ -4,8 +4,7 @@
 
 module ptr_fb_seq #(
     parameter NUM_SESSIONS = 1024,
-    parameter SESSION_W = $clog2(NUM_SESSIONS),
-    parameter SCRUB_INTERVAL = 64
+    parameter SESSION_W = $clog2(NUM_SESSIONS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,138 +30,109 @@ module ptr_fb_seq #(
     output wire init_done
 );
 
-  localparam [1:0] OP_FRAME = 2'd0;
-  localparam [1:0] OP_SCRUB = 2'd1;
-  localparam [1:0] OP_READ = 2'd2;
-  localparam [1:0] OP_WRITE = 2'd3;
-  localparam [31:0] LAST_INDEX = NUM_SESSIONS - 1;
-  localparam [31:0] LAST_TICK = SCRUB_INTERVAL - 1;
-  localparam [SESSION_W-1:0] LAST_SESSION = LAST_INDEX[SESSION_W-1:0];
-  localparam [31:0] SESSION_LIMIT = NUM_SESSIONS;
-  localparam [31-`PTR_HOST_INDEX_W:0] INDEX_PAD = 0;
-  localparam SCRUB_W = $clog2(SCRUB_INTERVAL);
-  localparam [SCRUB_W-1:0] SCRUB_RELOAD = LAST_TICK[SCRUB_W-1:0];
   localparam [`PTR_WORD_W-1:0] ONE = 1;
   localparam [`PTR_ACCOUNT_W-SESSION_W-1:0] ACCOUNT_PAD = 0;
   localparam [`PTR_FAULT_ENTRY_W-SESSION_W-1:0] ENTRY_PAD = 0;
 
-  // Init sweep
-  reg [SESSION_W-1:0] sweep_address_reg;
-  reg init_done_reg;
-
-  // Waiting requests
+  // Waiting frame
   reg frame_pending_reg;
   reg [SESSION_W-1:0] frame_session_reg;
   reg [`PTR_SEQ_W-1:0] frame_sequence_reg;
   reg [SESSION_W-1:0] frame_account_reg;
   reg frame_overrun_reg;
-  reg host_pending_reg;
-  reg [`PTR_HOP_W-1:0] host_op_reg;
-  reg [`PTR_HOST_INDEX_W-1:0] host_index_reg;
-  reg [`PTR_WORD_W-1:0] host_word_reg;
-  reg scrub_pending_reg;
-  reg [SCRUB_W-1:0] scrub_timer_reg;
-  reg [SESSION_W-1:0] scrub_address_reg;
 
-  // Decode stage, the cycle after the read
+  // Frame op: read, decode, check, write
   reg decode_valid_reg;
-  reg [1:0] decode_op_reg;
   reg [SESSION_W-1:0] decode_address_reg;
   reg [`PTR_WORD_W-1:0] decode_value_reg;
   reg [SESSION_W-1:0] decode_account_reg;
-
-  // Check stage
   reg check_valid_reg;
-  reg [1:0] check_op_reg;
   reg [SESSION_W-1:0] check_address_reg;
   reg [`PTR_WORD_W-1:0] check_value_reg;
   reg [SESSION_W-1:0] check_account_reg;
   reg [`PTR_WORD_W-1:0] check_data_reg;
   reg check_single_reg;
   reg check_double_reg;
-
-  // Write stage
   reg write_enable_reg;
-  reg [SESSION_W-1:0] write_address_reg;
   reg [`PTR_WORD_W-1:0] write_word_reg;
+
+  // Fault events
   reg gap_valid_reg;
   reg [`PTR_FAULT_VALID-1:0] gap_event_reg;
   reg ecc_valid_reg;
   reg [`PTR_FAULT_VALID-1:0] ecc_event_reg;
-  reg host_rsp_valid_reg;
-  reg [`PTR_HST_W-1:0] host_rsp_status_reg;
-  reg [`PTR_WORD_W-1:0] host_rsp_word_reg;
 
-  reg write_enable_next;
-  reg [`PTR_WORD_W-1:0] write_word_next;
-  reg gap_next;
-  reg ecc_next;
-  reg host_rsp_next;
-
-  wire host_take;
-  wire host_command_ok;
-  wire host_index_ok;
-  wire host_refuse;
-  wire slot_free;
+  wire engine_init_done;
   wire start_frame;
-  wire start_scrub;
-  wire start_host;
-  wire start;
-  reg [1:0] start_op;
-  reg [SESSION_W-1:0] start_address;
-  reg [`PTR_WORD_W-1:0] start_value;
+  wire frame_busy;
+  wire background_allow;
+  wire background_check;
+  wire background_single;
+  wire background_double;
+  wire [SESSION_W-1:0] background_session;
+  wire [`PTR_WORD_W-1:0] expected_sequence;
+
+  // Background results this unit takes from the decoder instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire background_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire ram_enable;
   wire ram_write;
   wire [SESSION_W-1:0] ram_address;
+  wire [`PTR_WORD_W-1:0] ram_word;
   wire [`PTR_CODE_W-1:0] ram_wdata;
   wire [`PTR_CODE_W-1:0] ram_rdata;
-  wire [`PTR_WORD_W-1:0] stored_word;
   wire [`PTR_WORD_W-1:0] decoded_data;
   wire decoded_single;
   wire decoded_double;
-  wire [`PTR_WORD_W-1:0] expected_sequence;
 
-  // Validate host requests for this table
-  assign host_take = host_req_valid && (host_req_table == `PTR_TBL_FB_SEQ);
-  assign host_command_ok = (host_op_reg == `PTR_HOP_READ) || (host_op_reg == `PTR_HOP_WRITE);
-  assign host_index_ok = ({INDEX_PAD, host_index_reg} < SESSION_LIMIT);
-  assign host_refuse = init_done_reg && host_pending_reg && !(host_command_ok && host_index_ok);
+  // Read for a frame in a read cycle, and keep background ops clear of the
+  // frame from its read to its write, so that no host write lands between
+  assign start_frame = engine_init_done && !phase && frame_pending_reg && !check_valid_reg;
+  assign frame_busy = frame_pending_reg || decode_valid_reg || check_valid_reg || write_enable_reg;
+  assign background_allow = phase && !frame_busy;
 
-  // Start an op in a free read cycle: frame, then scrub, then host. An op
-  // reads in its first cycle and writes in its fourth, so in a read cycle only
-  // the check stage of the previous op can still hold the port.
-  assign slot_free = init_done_reg && !phase && !check_valid_reg;
-  assign start_frame = slot_free && frame_pending_reg;
-  assign start_scrub = slot_free && !frame_pending_reg && scrub_pending_reg;
-  assign start_host = slot_free && !frame_pending_reg && !scrub_pending_reg && host_pending_reg &&
-      host_command_ok && host_index_ok;
-  assign start = start_frame || start_scrub || start_host;
-
-  always @(*) begin
-    if (start_frame) begin
-      start_op = OP_FRAME;
-      start_address = frame_session_reg;
-      start_value = frame_sequence_reg;
-    end else if (start_scrub) begin
-      start_op = OP_SCRUB;
-      start_address = scrub_address_reg;
-      start_value = {`PTR_WORD_W{1'b0}};
-    end else begin
-      start_op = (host_op_reg == `PTR_HOP_WRITE) ? OP_WRITE : OP_READ;
-      start_address = host_index_reg[SESSION_W-1:0];
-      start_value = host_word_reg;
-    end
-  end
-
-  // Share the one RAM port between sweep, reads and write-backs
-  assign ram_enable = !init_done_reg || start || write_enable_reg;
-  assign ram_write = !init_done_reg || write_enable_reg;
-  assign ram_address = !init_done_reg ? sweep_address_reg : write_enable_reg ? write_address_reg : start_address;
-  assign stored_word = init_done_reg ? write_word_reg : {`PTR_WORD_W{1'b0}};
+  ptr_seq_engine #(
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .SESSION_W(SESSION_W),
+      .TABLES(1),
+      .TABLE_CODES(`PTR_TBL_FB_SEQ)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .message_read(start_frame),
+      .message_read_use(1'b1),
+      .message_session(frame_session_reg),
+      .message_write(write_enable_reg),
+      .message_write_use(1'b1),
+      .message_write_word(write_word_reg),
+      .background_allow(background_allow),
+      .host_req_valid(host_req_valid),
+      .host_req_table(host_req_table),
+      .host_req_op(host_req_op),
+      .host_req_index(host_req_index),
+      .host_req_word(host_req_word),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp_status(host_rsp_status),
+      .host_rsp_word(host_rsp_word),
+      .ram_enable(ram_enable),
+      .ram_write(ram_write),
+      .ram_address(ram_address),
+      .ram_word(ram_word),
+      .decoded_data(decoded_data),
+      .decoded_single(decoded_single),
+      .decoded_double(decoded_double),
+      .background_decode(background_decode),
+      .background_check(background_check),
+      .background_single(background_single),
+      .background_double(background_double),
+      .background_session(background_session),
+      .init_done(engine_init_done)
+  );
 
   ptr_secded_enc u_encode (
-      .data(stored_word),
+      .data(ram_word),
       .code(ram_wdata)
   );
 
@@ -185,54 +155,17 @@ module ptr_fb_seq #(
       .double_error(decoded_double)
   );
 
-  // Sweep the table, then take requests
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_address_reg <= {SESSION_W{1'b0}};
-      init_done_reg <= 1'b0;
-    end else if (!init_done_reg) begin
-      sweep_address_reg <= sweep_address_reg + 1'b1;
-      if (sweep_address_reg == LAST_SESSION) begin
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  // Hold the waiting requests
+  // Hold the waiting frame
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_pending_reg <= 1'b0;
       frame_overrun_reg <= 1'b0;
-      host_pending_reg  <= 1'b0;
-      scrub_pending_reg <= 1'b0;
-      scrub_timer_reg   <= SCRUB_RELOAD;
-      scrub_address_reg <= {SESSION_W{1'b0}};
     end else begin
       frame_overrun_reg <= frame_valid && frame_pending_reg && !start_frame;
       if (frame_valid) begin
         frame_pending_reg <= 1'b1;
       end else if (start_frame) begin
         frame_pending_reg <= 1'b0;
-      end
-
-      if (host_take) begin
-        host_pending_reg <= 1'b1;
-      end else if (start_host || host_refuse) begin
-        host_pending_reg <= 1'b0;
-      end
-
-      // Ask for a scrub read every SCRUB_INTERVAL cycles
-      if (init_done_reg) begin
-        scrub_timer_reg <= scrub_timer_reg - 1'b1;
-        if (scrub_timer_reg == {SCRUB_W{1'b0}}) begin
-          scrub_pending_reg <= 1'b1;
-          scrub_timer_reg   <= SCRUB_RELOAD;
-        end else if (start_scrub) begin
-          scrub_pending_reg <= 1'b0;
-        end
-      end
-      if (start_scrub) begin
-        scrub_address_reg <= (scrub_address_reg == LAST_SESSION) ? {SESSION_W{1'b0}} : scrub_address_reg + 1'b1;
       end
     end
   end
@@ -243,14 +176,9 @@ module ptr_fb_seq #(
       frame_sequence_reg <= frame_sequence;
       frame_account_reg  <= frame_account;
     end
-    if (host_take) begin
-      host_op_reg <= host_req_op;
-      host_index_reg <= host_req_index;
-      host_word_reg <= host_req_word;
-    end
   end
 
-  // Advance the valid bits of the op pipeline
+  // Advance the valid bits of the frame op
   always @(posedge clk) begin
     if (!rst_n) begin
       decode_valid_reg <= 1'b0;
@@ -258,30 +186,27 @@ module ptr_fb_seq #(
       write_enable_reg <= 1'b0;
       gap_valid_reg <= 1'b0;
       ecc_valid_reg <= 1'b0;
-      host_rsp_valid_reg <= 1'b0;
     end else begin
-      decode_valid_reg <= start;
+      decode_valid_reg <= start_frame;
       check_valid_reg <= decode_valid_reg;
-      write_enable_reg <= check_valid_reg && write_enable_next;
-      gap_valid_reg <= check_valid_reg && gap_next;
-      ecc_valid_reg <= check_valid_reg && ecc_next;
-      host_rsp_valid_reg <= (check_valid_reg && host_rsp_next) || host_refuse;
+      write_enable_reg <= check_valid_reg;
+      gap_valid_reg <= check_valid_reg && !check_double_reg && (check_value_reg != expected_sequence);
+      ecc_valid_reg <= (check_valid_reg && (check_single_reg || check_double_reg)) ||
+          (background_check && (background_single || background_double));
     end
   end
 
-  // Carry the op through read and decode
+  // Carry the frame through read and decode
   always @(posedge clk) begin
-    if (start) begin
-      decode_op_reg <= start_op;
-      decode_address_reg <= start_address;
-      decode_value_reg <= start_value;
+    if (start_frame) begin
+      decode_address_reg <= frame_session_reg;
+      decode_value_reg   <= frame_sequence_reg;
       decode_account_reg <= frame_account_reg;
     end
     if (decode_valid_reg) begin
-      check_op_reg <= decode_op_reg;
       check_address_reg <= decode_address_reg;
       check_value_reg <= decode_value_reg;
-      check_account_reg <= (decode_op_reg == OP_FRAME) ? decode_account_reg : {SESSION_W{1'b0}};
+      check_account_reg <= decode_account_reg;
       check_data_reg <= decoded_data;
       check_single_reg <= decoded_single;
       check_double_reg <= decoded_double;
@@ -292,39 +217,12 @@ module ptr_fb_seq #(
   // the sweep read as an expected number of 1. Host reads and writes convert.
   assign expected_sequence = check_data_reg + ONE;
 
-  // Compare, pick the word to write back and the events to raise
-  always @(*) begin
-    write_enable_next = 1'b0;
-    write_word_next = check_data_reg;
-    gap_next = 1'b0;
-    ecc_next = check_single_reg || check_double_reg;
-    host_rsp_next = 1'b0;
-    case (check_op_reg)
-      OP_FRAME: begin
-        write_enable_next = 1'b1;
-        write_word_next = check_value_reg;
-        gap_next = !check_double_reg && (check_value_reg != expected_sequence);
-      end
-      OP_SCRUB: begin
-        write_enable_next = check_single_reg;
-      end
-      OP_READ: begin
-        write_enable_next = check_single_reg;
-        host_rsp_next = 1'b1;
-      end
-      default: begin
-        write_enable_next = 1'b1;
-        write_word_next = check_value_reg - ONE;
-        ecc_next = 1'b0;
-        host_rsp_next = 1'b1;
-      end
-    endcase
-  end
-
+  // Store the received number and raise the events. A frame op and a
+  // background check never end in the same cycle, because one starts in
+  // read cycles and the other in write cycles.
   always @(posedge clk) begin
     if (check_valid_reg) begin
-      write_address_reg <= check_address_reg;
-      write_word_reg <= write_word_next;
+      write_word_reg <= check_value_reg;
 
       gap_event_reg <= {
         1'b0,
@@ -344,24 +242,22 @@ module ptr_fb_seq #(
         ENTRY_PAD,
         check_address_reg
       };
-    end
-
-    // Answer the host, refusing bad commands and indices without a table op
-    if (host_refuse) begin
-      host_rsp_status_reg <= host_command_ok ? `PTR_HST_BAD_INDEX : `PTR_HST_BAD_COMMAND;
-      host_rsp_word_reg   <= {`PTR_WORD_W{1'b0}};
-    end else if (check_valid_reg) begin
-      host_rsp_status_reg <= ((check_op_reg == OP_READ) && check_double_reg) ? `PTR_HST_ECC : `PTR_HST_OK;
-      host_rsp_word_reg <= ((check_op_reg == OP_READ) && !check_double_reg) ? expected_sequence : {`PTR_WORD_W{1'b0}};
+    end else if (background_check) begin
+      ecc_event_reg <= {
+        background_double,
+        background_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
+        `PTR_TBL_FB_SEQ,
+        ACCOUNT_PAD,
+        {SESSION_W{1'b0}},
+        ENTRY_PAD,
+        background_session
+      };
     end
   end
 
-  assign host_rsp_valid = host_rsp_valid_reg;
-  assign host_rsp_status = host_rsp_status_reg;
-  assign host_rsp_word = host_rsp_word_reg;
   assign gap_fault = {gap_valid_reg, gap_event_reg};
   assign ecc_fault = {ecc_valid_reg, ecc_event_reg};
   assign frame_overrun = frame_overrun_reg;
-  assign init_done = init_done_reg;
+  assign init_done = engine_init_done;
 
 endmodule

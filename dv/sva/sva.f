@@ -9,6 +9,8 @@ dv/sva/ptr_exp_checker.sv
 dv/sva/ptr_ord_checker.sv
 dv/sva/ptr_fb_checker.sv
 dv/sva/ptr_ctl_checker.sv
+dv/sva/ptr_seq_checker.sv
+dv/sva/ptr_seq_event_checker.sv
 dv/sva/bind_prim.sv
 dv/sva/bind_io.sv
 dv/sva/bind_ref.sv
@@ -17,3 +19,4 @@ dv/sva/bind_exp.sv
 dv/sva/bind_ord.sv
 dv/sva/bind_fb.sv
 dv/sva/bind_ctl.sv
+dv/sva/bind_seq.sv
