@@ -187,3 +187,22 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
      - Each op's result is kept in a forwarding register for two cycles
        after its write.
      - ``table_pipeline.m``; ``exp_forwarding_distances``
+   * - A double-bit error in the inbound sequence entry of one session, read
+       by that session's next order, puts the global scope into reject-new.
+       Every account's orders are rejected until the host clears it, though
+       one account is affected.
+     - Medium
+     - The sequence tables report an error found by a message read with the
+       account of the session entry that the message read, and a generated
+       cancel with its order's account. The event is global only when that
+       session entry is uncorrectable, or when the scrubber or a host read
+       finds the error.
+     - The ``seq_error_*`` cases in ``test_faults.py``
+   * - A double-bit error in a feedback sequence entry that the scrubber
+       finds is never written back, so it is logged again on every pass and
+       fills the error log.
+     - Medium
+     - The four sequence tables share one engine, which writes back the raw
+       data of an uncorrectable word with new check bits after a scrub or
+       host read.
+     - ``seq_error_scrub[min]``

@@ -129,7 +129,8 @@ Order timeline
      - Decision; tables commit with it
    * - c17
      - ``out_*``
-     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``
+     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``, with the
+       session's account for the sequence error events
    * - c23
      - 
      - Egress loads the first output beat
@@ -190,7 +191,9 @@ Reference lookups (``ptr_ref``)
 
 ``ses_*`` is valid in ``c4`` (``ses_valid`` pulses). ``ses_account`` is the
 account field of the entry, and an entry whose account is at or above
-``NUM_SESSIONS`` is reported not enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
+``NUM_SESSIONS`` is reported not enabled. ``ses_account_ok`` is set when the
+entry read without an uncorrectable error and its account is below
+``NUM_SESSIONS``, whether or not it is enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
 in ``c7`` and holds the instrument entry (with ``ins_in_range`` for the index
 check) and the account entry of the session's account. Every ``*_error`` is
 an uncorrectable error in that entry.
@@ -444,6 +447,32 @@ host read writes back a corrected word, or the raw data of an uncorrectable
 one with new check bits, so that each uncorrectable entry is reported once.
 A message access in that cycle takes the port and the write-back is dropped,
 and the scrubber finds the error again on its next pass.
+
+An error found by a message read is reported with the account of that
+message, and one found by a scrub or host read with the global bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Account of a message read
+     - Event leaves
+   * - Inbound sequence
+     - ``ses_account`` in ``c4``, global when ``ses_account_ok`` is clear
+     - ``c5``
+   * - Feedback sequence
+     - The frame's session lookup (a frame with a bad session never reads
+       the table)
+     - Three cycles after the read
+   * - Exchange and client sequence
+     - ``out_account`` in ``c17``, global when ``out_account_ok`` is clear;
+       for a generated cancel the order's account from the cancel queue
+     - ``c20`` or later, through a four-entry queue per table
+
+``ptr_ingress`` waits for the session entry, so its event leaves one cycle
+after the decode. Its order events then fall in odd cycles and its scrub
+events, raised one cycle after the scrub check, in even cycles, and the two
+share one fault register.
 
 Scrub
 -----

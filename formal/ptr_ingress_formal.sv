@@ -3,7 +3,8 @@
 `include "ptr_defs.vh"
 
 module ptr_ingress_formal #(
-    parameter int NUM_SESSIONS = 4
+    parameter int NUM_SESSIONS = 4,
+    parameter int SESSION_W = $clog2(NUM_SESSIONS)
 ) (
     input logic                         clk,
     input logic                         gate_ready,
@@ -17,6 +18,8 @@ module ptr_ingress_formal #(
     input logic [       `PTR_BUF_W-1:0] buf_free_slot,
     input logic                         gc_pending,
     input logic                         ses_valid,
+    input logic [        SESSION_W-1:0] ses_account,
+    input logic                         ses_account_ok,
     input logic                         ses_enabled,
     input logic                         ses_error,
     input logic                         host_req_valid,
@@ -67,7 +70,8 @@ module ptr_ingress_formal #(
   always_comb assume (!host_req_valid || !host_open_reg);
 
   ptr_ingress #(
-      .NUM_SESSIONS(NUM_SESSIONS)
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .SESSION_W(SESSION_W)
   ) u_ingress (
       .clk(clk),
       .rst_n(rst_n),
@@ -101,8 +105,10 @@ module ptr_ingress_formal #(
       .fld_price(),
       .fld_quantity(),
       .ses_valid(ses_valid),
+      .ses_account(ses_account),
       .ses_enabled(ses_enabled),
       .ses_error(ses_error),
+      .ses_account_ok(ses_account_ok),
       .fmt_valid(),
       .fmt_void(),
       .fmt_reason(),

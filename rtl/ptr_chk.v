@@ -35,6 +35,7 @@ module ptr_chk #(
     input wire [31:0] ses_interval,
     input wire [7:0] ses_burst,
     input wire ses_error,
+    input wire ses_account_ok,
     // Instrument and account entries, c7
     input wire lim_valid,
     input wire ins_in_range,
@@ -87,6 +88,8 @@ module ptr_chk #(
     output wire [`PTR_REASON_W-1:0] out_reason,
     output wire [`PTR_BUF_W-1:0] out_buf,
     output wire [`PTR_RAW_SESSION_W-1:0] out_session,
+    output wire [SESSION_W-1:0] out_account,
+    output wire out_account_ok,
     // Host table access
     input wire host_req_valid,
     input wire [`PTR_TBL_W-1:0] host_req_table,
@@ -122,6 +125,7 @@ module ptr_chk #(
   reg [SESSION_W-1:0] account_b_reg;
   reg ses_ok_b_reg;
   reg ses_error_b_reg;
+  reg account_ok_b_reg;
 
   // Reference entries and product, c7
   wire product_valid;
@@ -170,6 +174,7 @@ module ptr_chk #(
   reg [`PTR_OPK_W-1:0] op_kind_reg;
   reg [SESSION_W-1:0] op_session_reg;
   reg [SESSION_W-1:0] op_account_reg;
+  reg op_account_ok_reg;
   reg [`PTR_CLORD_W-1:0] op_clord_reg;
   reg [INSTR_W-1:0] op_instrument_reg;
   reg op_side_reg;
@@ -224,6 +229,8 @@ module ptr_chk #(
   reg [`PTR_REASON_W-1:0] out_reason_reg;
   reg [`PTR_BUF_W-1:0] out_buf_reg;
   reg [`PTR_RAW_SESSION_W-1:0] out_session_reg;
+  reg [SESSION_W-1:0] out_account_reg;
+  reg out_account_ok_reg;
 
   // Fields this unit leaves to other units
   // The sequence number is checked by ingress, the valid strobes are checked by
@@ -269,6 +276,7 @@ module ptr_chk #(
       account_b_reg <= ses_account;
       ses_ok_b_reg <= ses_enabled && !ses_error;
       ses_error_b_reg <= ses_error;
+      account_ok_b_reg <= ses_account_ok;
     end
   end
 
@@ -363,6 +371,7 @@ module ptr_chk #(
       op_kind_reg <= kind_e_reg;
       op_session_reg <= session_e_reg[SESSION_W-1:0];
       op_account_reg <= account_b_reg;
+      op_account_ok_reg <= account_ok_b_reg;
       op_clord_reg <= clord_c_reg;
       op_instrument_reg <= instrument_c_reg;
       op_side_reg <= side_c_reg;
@@ -482,6 +491,8 @@ module ptr_chk #(
     if (stage_reg[16]) begin
       out_buf_reg <= buf_e_reg;
       out_session_reg <= gen_e_reg ? {`PTR_RAW_SESSION_W{1'b0}} : session_e_reg;
+      out_account_reg <= op_account_reg;
+      out_account_ok_reg <= op_account_ok_reg;
       if (gen_e_reg) begin
         out_kind_reg   <= `PTR_OUT_GEN_CANCEL;
         out_reason_reg <= `PTR_RSN_NONE;
@@ -554,5 +565,7 @@ module ptr_chk #(
   assign out_reason = out_reason_reg;
   assign out_buf = out_buf_reg;
   assign out_session = out_session_reg;
+  assign out_account = out_account_reg;
+  assign out_account_ok = out_account_ok_reg;
 
 endmodule

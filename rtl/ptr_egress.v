@@ -41,9 +41,12 @@ module ptr_egress #(
     input wire [`PTR_REASON_W-1:0] out_reason,
     input wire [`PTR_BUF_W-1:0] out_buf,
     input wire [`PTR_RAW_SESSION_W-1:0] out_session,
+    input wire [SESSION_W-1:0] out_account,
+    input wire out_account_ok,
     // Generated cancels from the walker
     input wire gc_push_valid,
     input wire [SESSION_W-1:0] gc_push_session,
+    input wire [SESSION_W-1:0] gc_push_account,
     input wire [`PTR_CLORD_W-1:0] gc_push_clord,
     input wire [INSTR_W-1:0] gc_push_instrument,
     input wire gc_push_side,
@@ -68,6 +71,7 @@ module ptr_egress #(
 );
 
   localparam GC_W = SESSION_W + `PTR_CLORD_W + INSTR_W + 1 + `PTR_MC_SCOPE_W;
+  localparam GC_ENTRY_W = SESSION_W + GC_W;
   localparam GC_DEPTH = 8;
   localparam [3:0] GC_SLOTS = GC_DEPTH;
   localparam [31:0] SESSION_COUNT = NUM_SESSIONS;
@@ -126,7 +130,9 @@ module ptr_egress #(
   // Generated-cancel queue
   wire gc_ready;
   wire gc_valid;
+  wire [GC_ENTRY_W-1:0] gc_entry;
   wire [GC_W-1:0] gc_head;
+  wire [SESSION_W-1:0] gc_head_account;
   wire [$clog2(GC_DEPTH+1)-1:0] gc_level;
   wire gc_pop;
   wire [SESSION_W-1:0] gc_head_session;
@@ -142,6 +148,8 @@ module ptr_egress #(
   wire [1:0] outcome_use;
   wire outcome_in_range;
   wire [SESSION_W-1:0] outcome_session;
+  wire [SESSION_W-1:0] outcome_account;
+  wire outcome_account_ok;
 
   // Sequence stamps in c20
   wire [`PTR_SEQ_W-1:0] exch_stamp;
@@ -155,20 +163,28 @@ module ptr_egress #(
 
   // Hold generated cancels until their slot's outcome
   ptr_fifo #(
-      .WIDTH(GC_W),
+      .WIDTH(GC_ENTRY_W),
       .DEPTH(GC_DEPTH)
   ) u_gc_queue (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(gc_push_valid),
       .s_ready(gc_ready),
-      .s_data({gc_push_session, gc_push_clord, gc_push_instrument, gc_push_side, gc_push_scope}),
+      .s_data({
+        gc_push_account,
+        gc_push_session,
+        gc_push_clord,
+        gc_push_instrument,
+        gc_push_side,
+        gc_push_scope
+      }),
       .m_valid(gc_valid),
       .m_ready(gc_pop),
-      .m_data(gc_head),
+      .m_data(gc_entry),
       .level(gc_level)
   );
 
+  assign {gc_head_account, gc_head} = gc_entry;
   assign gc_head_session = gc_head[GC_W-1-:SESSION_W];
   assign gc_room = gc_ready ? (GC_SLOTS - {{(4 - $clog2(GC_DEPTH + 1)) {1'b0}}, gc_level}) : 4'd0;
   assign gc_pending = {{(4 - $clog2(GC_DEPTH + 1)) {1'b0}}, gc_level} > gc_claimed_reg;
@@ -182,6 +198,11 @@ module ptr_egress #(
   assign outcome_session = outcome_gen ? gc_head_session : out_session[SESSION_W-1:0];
   assign gc_pop = out_valid && outcome_gen && gc_valid;
 
+  // Name the owner of the stamped entries: the order's account for a
+  // generated cancel, otherwise the account of the session entry read at c4
+  assign outcome_account = outcome_gen ? gc_head_account : out_account;
+  assign outcome_account_ok = outcome_gen || out_account_ok;
+
   ptr_egress_seq #(
       .NUM_SESSIONS(NUM_SESSIONS),
       .SESSION_W(SESSION_W)
@@ -193,6 +214,8 @@ module ptr_egress #(
       .message_client(outcome_use[CLIENT]),
       .message_in_range(outcome_in_range),
       .message_session(outcome_session),
+      .message_account(outcome_account),
+      .message_account_ok(outcome_account_ok),
       .exch_stamp(exch_stamp),
       .client_stamp(client_stamp),
       .host_req_valid(host_req_valid),

@@ -14,6 +14,8 @@ module ptr_egress_seq #(
     input  wire                         message_client,
     input  wire                         message_in_range,
     input  wire [        SESSION_W-1:0] message_session,
+    input  wire [        SESSION_W-1:0] message_account,
+    input  wire                         message_account_ok,
     output wire [       `PTR_SEQ_W-1:0] exch_stamp,
     output wire [       `PTR_SEQ_W-1:0] client_stamp,
     // Host table access
@@ -43,6 +45,8 @@ module ptr_egress_seq #(
   reg c18_valid_reg;
   reg [TABLES-1:0] c18_use_reg;
   reg [SESSION_W-1:0] c18_session_reg;
+  reg [SESSION_W-1:0] c18_account_reg;
+  reg c18_account_ok_reg;
   reg c19_valid_reg;
   reg [TABLES-1:0] c19_use_reg;
   reg [`PTR_WORD_W-1:0] c19_data_reg[0:TABLES-1];
@@ -60,7 +64,7 @@ module ptr_egress_seq #(
   wire [TABLES-1:0] background_decode;
   wire [SESSION_W-1:0] background_session;
 
-  // Background results this unit takes from the decoder instead
+  // Background events are queued at decode, as outcome events are
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TABLES-1:0] background_check;
   wire [TABLES-1:0] background_single;
@@ -136,6 +140,9 @@ module ptr_egress_seq #(
       wire [`PTR_CODE_W-1:0] ram_rdata;
       wire message_decode;
       wire [SESSION_W-1:0] event_entry;
+      wire event_owned;
+      wire [SESSION_W-1:0] event_account;
+      wire event_global;
       wire event_push;
 
       ptr_secded_enc u_enc (
@@ -176,8 +183,13 @@ module ptr_egress_seq #(
 
       assign stamp_words[table_index*WORD_W+:WORD_W] = c20_stamp_reg[table_index];
 
-      // Queue the ECC result of every decoded read
+      // Queue the ECC result of every decoded read. An uncorrectable entry
+      // read for an outcome belongs to the outcome's account when it is
+      // known, and one found by a scrub or host read to the global scope.
       assign event_entry = message_decode ? c18_session_reg : background_session;
+      assign event_owned = message_decode && c18_account_ok_reg;
+      assign event_account = event_owned ? c18_account_reg : {SESSION_W{1'b0}};
+      assign event_global = decoded_double[table_index] && !event_owned;
       assign event_push  = (message_decode || background_decode[table_index]) && (decoded_single[table_index] || decoded_double[table_index]);
 
       ptr_fifo #(
@@ -189,10 +201,10 @@ module ptr_egress_seq #(
           .s_valid(event_push),
           .s_ready(event_ready[table_index]),
           .s_data({
-            decoded_double[table_index],
+            event_global,
             decoded_double[table_index] ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
             (table_index == EXCH) ? `PTR_TBL_EXCH_SEQ : `PTR_TBL_CLIENT_SEQ,
-            {`PTR_ACCOUNT_W{1'b0}},
+            {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, event_account},
             {{(`PTR_FAULT_ENTRY_W - SESSION_W) {1'b0}}, event_entry}
           }),
           .m_valid(event_valid[table_index]),
@@ -235,6 +247,8 @@ module ptr_egress_seq #(
     if (message_read) begin
       c18_use_reg <= {message_client, message_exch};
       c18_session_reg <= message_session;
+      c18_account_reg <= message_account;
+      c18_account_ok_reg <= message_account_ok;
     end
     c19_use_reg <= c18_use_reg;
     c20_use_reg <= c19_use_reg;

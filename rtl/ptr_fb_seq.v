@@ -72,7 +72,7 @@ module ptr_fb_seq #(
   wire [SESSION_W-1:0] background_session;
   wire [`PTR_WORD_W-1:0] expected_sequence;
 
-  // Background results this unit takes from the decoder instead
+  // Background events are raised from the checked result only
   /* verilator lint_off UNUSEDSIGNAL */
   wire background_decode;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -233,8 +233,10 @@ module ptr_fb_seq #(
         ENTRY_PAD,
         check_address_reg
       };
+      // A frame reaches the table only with a good session entry, so an
+      // uncorrectable word always belongs to the frame's account
       ecc_event_reg <= {
-        check_double_reg,
+        1'b0,
         check_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,

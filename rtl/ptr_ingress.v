@@ -44,8 +44,10 @@ module ptr_ingress #(
     output wire [        `PTR_QTY_W-1:0] fld_quantity,
     // Session entry, c4
     input  wire                          ses_valid,
+    input  wire [         SESSION_W-1:0] ses_account,
     input  wire                          ses_enabled,
     input  wire                          ses_error,
+    input  wire                          ses_account_ok,
     // Format verdict, c9
     output wire                          fmt_valid,
     output wire                          fmt_void,
@@ -469,6 +471,8 @@ module ptr_ingress #(
       .message_stored(seq_stored),
       .message_single(seq_single),
       .message_double(seq_double),
+      .message_account(ses_account),
+      .message_account_ok(ses_valid && ses_account_ok),
       .message_write(seq_write_reg),
       .message_write_data(seq_write_data_reg),
       .hold_background(hold_background),

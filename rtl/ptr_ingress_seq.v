@@ -15,6 +15,9 @@ module ptr_ingress_seq #(
     output wire [      `PTR_WORD_W-1:0] message_stored,
     output wire                         message_single,
     output wire                         message_double,
+    // Owner of the entry, from the session entry, with the result
+    input  wire [        SESSION_W-1:0] message_account,
+    input  wire                         message_account_ok,
     // Order stream write, odd cycles, to the entry last read
     input  wire                         message_write,
     input  wire [      `PTR_WORD_W-1:0] message_write_data,
@@ -39,6 +42,7 @@ module ptr_ingress_seq #(
 
   // Order stream access
   reg message_decode_reg;
+  reg message_check_reg;
   reg [SESSION_W-1:0] message_addr_reg;
   reg [`PTR_WORD_W-1:0] message_stored_reg;
   reg message_single_reg;
@@ -48,18 +52,19 @@ module ptr_ingress_seq #(
   reg fault_valid_reg;
   reg fault_global_reg;
   reg [`PTR_CAUSE_W-1:0] fault_cause_reg;
+  reg [SESSION_W-1:0] fault_account_reg;
   reg [SESSION_W-1:0] fault_entry_reg;
 
   wire [`PTR_WORD_W-1:0] host_rsp_word;
   wire background_allow;
-  wire background_decode;
-  wire [SESSION_W-1:0] background_session;
-
-  // Background results this unit takes from the decoder instead
-  /* verilator lint_off UNUSEDSIGNAL */
   wire background_check;
   wire background_single;
   wire background_double;
+  wire [SESSION_W-1:0] background_session;
+
+  // Background events are raised from the checked result only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire background_decode;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RAM port
@@ -141,20 +146,34 @@ module ptr_ingress_seq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       message_decode_reg <= 1'b0;
+      message_check_reg <= 1'b0;
       fault_valid_reg <= 1'b0;
       fault_global_reg <= 1'b0;
       fault_cause_reg <= `PTR_CAUSE_NONE;
+      fault_account_reg <= {SESSION_W{1'b0}};
       fault_entry_reg <= {SESSION_W{1'b0}};
     end else begin
       message_decode_reg <= message_read;
+      message_check_reg <= message_decode_reg;
 
-      // Report the ECC result of every decoded read
+      // Report an order stream read once its session entry is known. An
+      // uncorrectable entry belongs to the session's account, and to the
+      // global scope when that account is unknown. Order stream results come
+      // in even cycles and background results in odd ones, so they never
+      // meet.
       fault_valid_reg <= 1'b0;
-      if ((message_decode_reg || background_decode) && (decoded_single || decoded_double)) begin
-        fault_valid_reg  <= 1'b1;
-        fault_global_reg <= decoded_double;
-        fault_cause_reg  <= decoded_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
-        fault_entry_reg  <= message_decode_reg ? message_addr_reg : background_session;
+      if (message_check_reg && (message_single_reg || message_double_reg)) begin
+        fault_valid_reg   <= 1'b1;
+        fault_global_reg  <= message_double_reg && !message_account_ok;
+        fault_cause_reg   <= message_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+        fault_account_reg <= message_account_ok ? message_account : {SESSION_W{1'b0}};
+        fault_entry_reg   <= message_addr_reg;
+      end else if (background_check && (background_single || background_double)) begin
+        fault_valid_reg   <= 1'b1;
+        fault_global_reg  <= background_double;
+        fault_cause_reg   <= background_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+        fault_account_reg <= {SESSION_W{1'b0}};
+        fault_entry_reg   <= background_session;
       end
     end
   end
@@ -180,7 +199,7 @@ module ptr_ingress_seq #(
     fault_global_reg,
     fault_cause_reg,
     `PTR_TBL_IN_SEQ,
-    {`PTR_ACCOUNT_W{1'b0}},
+    {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, fault_account_reg},
     {{(`PTR_FAULT_ENTRY_W - SESSION_W) {1'b0}}, fault_entry_reg}
   };
 

@@ -65,6 +65,7 @@ module ptr_ord #(
     // Generated cancels to egress
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
+    output wire [SESSION_W-1:0] gc_push_account,
     output wire [`PTR_CLORD_W-1:0] gc_push_clord,
     output wire [INSTR_W-1:0] gc_push_instrument,
     output wire gc_push_side,
@@ -824,6 +825,7 @@ module ptr_ord #(
       .mres_closed(mres_closed),
       .gc_push_valid(gc_push_valid),
       .gc_push_session(gc_push_session),
+      .gc_push_account(gc_push_account),
       .gc_push_clord(gc_push_clord),
       .gc_push_instrument(gc_push_instrument),
       .gc_push_side(gc_push_side),

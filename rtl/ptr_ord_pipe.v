@@ -90,6 +90,7 @@ module ptr_ord_pipe #(
     // Generated cancel, the cycle after X2
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
+    output wire [SESSION_W-1:0] gc_push_account,
     output wire [`PTR_CLORD_W-1:0] gc_push_clord,
     output wire [INSTR_W-1:0] gc_push_instrument,
     output wire gc_push_side,
@@ -704,6 +705,7 @@ module ptr_ord_pipe #(
   // Generated cancel fields
   assign gc_push_valid = gc_valid_reg;
   assign gc_push_session = gc_entry_reg[W_STATE*WORD_W+SESSION_LSB+:SESSION_W];
+  assign gc_push_account = gc_entry_reg[W_STATE*WORD_W+ACCOUNT_LSB+:SESSION_W];
   assign gc_push_clord = gc_entry_reg[W_CLORD*WORD_W+:WORD_W];
   assign gc_push_instrument = gc_entry_reg[W_INSTRUMENT*WORD_W+:INSTR_W];
   assign gc_push_side = gc_entry_reg[W_STATE*WORD_W+SIDE_BIT];

@@ -22,6 +22,7 @@ module ptr_ref #(
     output wire [31:0] ses_interval,
     output wire [7:0] ses_burst,
     output wire ses_error,
+    output wire ses_account_ok,
     // Instrument and account entries, c7
     output wire lim_valid,
     output wire ins_in_range,
@@ -118,6 +119,7 @@ module ptr_ref #(
   reg [31:0] ses_interval_reg;
   reg [7:0] ses_burst_reg;
   reg ses_error_reg;
+  reg ses_account_ok_reg;
 
   // Instrument answer, c6
   reg ins_in_range_c6_reg;
@@ -349,6 +351,7 @@ module ptr_ref #(
       ses_interval_reg <= session_read_c3_reg ? session_word1 : {WORD_W{1'b0}};
       ses_burst_reg <= session_read_c3_reg ? session_word0[31:24] : 8'd0;
       ses_error_reg <= session_read_c3_reg && session_error;
+      ses_account_ok_reg <= session_read_c3_reg && !session_error && session_account_ok;
     end
   end
 
@@ -726,6 +729,7 @@ module ptr_ref #(
   assign ses_interval = ses_interval_reg;
   assign ses_burst = ses_burst_reg;
   assign ses_error = ses_error_reg;
+  assign ses_account_ok = ses_account_ok_reg;
   assign lim_valid = lim_valid_reg;
   assign ins_in_range = ins_in_range_reg;
   assign ins_enabled = ins_enabled_reg;

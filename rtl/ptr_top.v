@@ -93,6 +93,7 @@ module ptr_top #(
   wire [31:0] ses_interval;
   wire [7:0] ses_burst;
   wire ses_error;
+  wire ses_account_ok;
   wire lim_valid;
   wire ins_in_range;
   wire ins_enabled;
@@ -151,6 +152,8 @@ module ptr_top #(
   wire [`PTR_REASON_W-1:0] out_reason;
   wire [`PTR_BUF_W-1:0] out_buf;
   wire [`PTR_RAW_SESSION_W-1:0] out_session;
+  wire [SESSION_W-1:0] out_account;
+  wire out_account_ok;
 
   // Feedback ops
   wire inc_valid;
@@ -196,6 +199,7 @@ module ptr_top #(
   wire mc_done;
   wire gc_push_valid;
   wire [SESSION_W-1:0] gc_push_session;
+  wire [SESSION_W-1:0] gc_push_account;
   wire [`PTR_CLORD_W-1:0] gc_push_clord;
   wire [INSTR_W-1:0] gc_push_instrument;
   wire gc_push_side;
@@ -251,8 +255,10 @@ module ptr_top #(
       .fld_price(fld_price),
       .fld_quantity(fld_quantity),
       .ses_valid(ses_valid),
+      .ses_account(ses_account),
       .ses_enabled(ses_enabled),
       .ses_error(ses_error),
+      .ses_account_ok(ses_account_ok),
       .fmt_valid(fmt_valid),
       .fmt_void(fmt_void),
       .fmt_reason(fmt_reason),
@@ -286,6 +292,7 @@ module ptr_top #(
       .ses_interval(ses_interval),
       .ses_burst(ses_burst),
       .ses_error(ses_error),
+      .ses_account_ok(ses_account_ok),
       .lim_valid(lim_valid),
       .ins_in_range(ins_in_range),
       .ins_enabled(ins_enabled),
@@ -349,6 +356,7 @@ module ptr_top #(
       .ses_interval(ses_interval),
       .ses_burst(ses_burst),
       .ses_error(ses_error),
+      .ses_account_ok(ses_account_ok),
       .lim_valid(lim_valid),
       .ins_in_range(ins_in_range),
       .ins_enabled(ins_enabled),
@@ -395,6 +403,8 @@ module ptr_top #(
       .out_reason(out_reason),
       .out_buf(out_buf),
       .out_session(out_session),
+      .out_account(out_account),
+      .out_account_ok(out_account_ok),
       .host_req_valid(host_req_valid),
       .host_req_table(host_req_table),
       .host_req_op(host_req_op),
@@ -512,6 +522,7 @@ module ptr_top #(
       .mc_done(mc_done),
       .gc_push_valid(gc_push_valid),
       .gc_push_session(gc_push_session),
+      .gc_push_account(gc_push_account),
       .gc_push_clord(gc_push_clord),
       .gc_push_instrument(gc_push_instrument),
       .gc_push_side(gc_push_side),
@@ -631,8 +642,11 @@ module ptr_top #(
       .out_reason(out_reason),
       .out_buf(out_buf),
       .out_session(out_session),
+      .out_account(out_account),
+      .out_account_ok(out_account_ok),
       .gc_push_valid(gc_push_valid),
       .gc_push_session(gc_push_session),
+      .gc_push_account(gc_push_account),
       .gc_push_clord(gc_push_clord),
       .gc_push_instrument(gc_push_instrument),
       .gc_push_side(gc_push_side),

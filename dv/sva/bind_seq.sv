@@ -13,8 +13,8 @@ bind ptr_seq_engine ptr_seq_checker u_ptr_seq_checker (
 bind ptr_ingress_seq ptr_seq_event_checker u_ptr_seq_event_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .message_event(message_decode_reg),
-    .background_event(background_decode)
+    .message_event(message_check_reg),
+    .background_event(background_check)
 );
 
 bind ptr_fb_seq ptr_seq_event_checker u_ptr_seq_event_checker (
