@@ -206,3 +206,11 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        data of an uncorrectable word with new check bits after a scrub or
        host read.
      - ``seq_error_scrub[min]``
+   * - An order reads its inbound sequence entry with a double-bit error, and
+       the scrubber reads the same entry in the next read cycle, before the
+       order writes it back. The error is logged and counted twice, once
+       with the global bit set.
+     - Medium
+     - A read of the same unwritten word as the read before it raises no
+       event when that read already found the error.
+     - ``seq_error_inbound[min]``

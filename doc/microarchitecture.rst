@@ -469,6 +469,12 @@ message, and one found by a scrub or host read with the global bit set.
        for a generated cancel the order's account from the cancel queue
      - ``c20`` or later, through a four-entry queue per table
 
+A message read and a scrub or host read can meet on one entry in adjacent
+cycles, before either writes it back. The engine marks a read of the same
+unwritten word as the read before it, and when that read already found the
+error, the later read raises no event. Each bad word is then reported once,
+by whichever read decoded it first.
+
 ``ptr_ingress`` waits for the session entry, so its event leaves one cycle
 after the decode. Its order events then fall in odd cycles and its scrub
 events, raised one cycle after the scrub check, in even cycles, and the two

@@ -79,6 +79,7 @@ module ptr_egress_seq #(
   wire [TABLES*WORD_W-1:0] decoded_data;
   wire [TABLES-1:0] decoded_single;
   wire [TABLES-1:0] decoded_double;
+  wire [TABLES-1:0] decoded_repeat;
 
   // Each table decodes at most one read per cycle and two reads in any three
   // cycles outside the outcome pipeline, against a drain of one event per
@@ -125,6 +126,7 @@ module ptr_egress_seq #(
       .decoded_data(decoded_data),
       .decoded_single(decoded_single),
       .decoded_double(decoded_double),
+      .decoded_repeat(decoded_repeat),
       .background_decode(background_decode),
       .background_check(background_check),
       .background_single(background_single),
@@ -190,7 +192,7 @@ module ptr_egress_seq #(
       assign event_owned = message_decode && c18_account_ok_reg;
       assign event_account = event_owned ? c18_account_reg : {SESSION_W{1'b0}};
       assign event_global = decoded_double[table_index] && !event_owned;
-      assign event_push  = (message_decode || background_decode[table_index]) && (decoded_single[table_index] || decoded_double[table_index]);
+      assign event_push  = (message_decode || background_decode[table_index]) && !decoded_repeat[table_index] && (decoded_single[table_index] || decoded_double[table_index]);
 
       ptr_fifo #(
           .WIDTH(EVENT_W),

@@ -53,6 +53,7 @@ module ptr_fb_seq #(
   reg [`PTR_WORD_W-1:0] check_data_reg;
   reg check_single_reg;
   reg check_double_reg;
+  reg check_repeat_reg;
   reg write_enable_reg;
   reg [`PTR_WORD_W-1:0] write_word_reg;
 
@@ -86,6 +87,7 @@ module ptr_fb_seq #(
   wire [`PTR_WORD_W-1:0] decoded_data;
   wire decoded_single;
   wire decoded_double;
+  wire decoded_repeat;
 
   // Read for a frame in a read cycle, and keep background ops clear of the
   // frame from its read to its write, so that no host write lands between
@@ -123,6 +125,7 @@ module ptr_fb_seq #(
       .decoded_data(decoded_data),
       .decoded_single(decoded_single),
       .decoded_double(decoded_double),
+      .decoded_repeat(decoded_repeat),
       .background_decode(background_decode),
       .background_check(background_check),
       .background_single(background_single),
@@ -191,7 +194,7 @@ module ptr_fb_seq #(
       check_valid_reg <= decode_valid_reg;
       write_enable_reg <= check_valid_reg;
       gap_valid_reg <= check_valid_reg && !check_double_reg && (check_value_reg != expected_sequence);
-      ecc_valid_reg <= (check_valid_reg && (check_single_reg || check_double_reg)) ||
+      ecc_valid_reg <= (check_valid_reg && !check_repeat_reg && (check_single_reg || check_double_reg)) ||
           (background_check && (background_single || background_double));
     end
   end
@@ -210,6 +213,7 @@ module ptr_fb_seq #(
       check_data_reg <= decoded_data;
       check_single_reg <= decoded_single;
       check_double_reg <= decoded_double;
+      check_repeat_reg <= decoded_repeat;
     end
   end
 

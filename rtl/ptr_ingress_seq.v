@@ -47,6 +47,7 @@ module ptr_ingress_seq #(
   reg [`PTR_WORD_W-1:0] message_stored_reg;
   reg message_single_reg;
   reg message_double_reg;
+  reg message_repeat_reg;
 
   // Fault event
   reg fault_valid_reg;
@@ -61,6 +62,7 @@ module ptr_ingress_seq #(
   wire background_single;
   wire background_double;
   wire [SESSION_W-1:0] background_session;
+  wire decoded_repeat;
 
   // Background events are raised from the checked result only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,6 +113,7 @@ module ptr_ingress_seq #(
       .decoded_data(decoded_data),
       .decoded_single(decoded_single),
       .decoded_double(decoded_double),
+      .decoded_repeat(decoded_repeat),
       .background_decode(background_decode),
       .background_check(background_check),
       .background_single(background_single),
@@ -162,7 +165,7 @@ module ptr_ingress_seq #(
       // in even cycles and background results in odd ones, so they never
       // meet.
       fault_valid_reg <= 1'b0;
-      if (message_check_reg && (message_single_reg || message_double_reg)) begin
+      if (message_check_reg && !message_repeat_reg && (message_single_reg || message_double_reg)) begin
         fault_valid_reg   <= 1'b1;
         fault_global_reg  <= message_double_reg && !message_account_ok;
         fault_cause_reg   <= message_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
@@ -187,6 +190,7 @@ module ptr_ingress_seq #(
       message_stored_reg <= decoded_data;
       message_single_reg <= decoded_single;
       message_double_reg <= decoded_double;
+      message_repeat_reg <= decoded_repeat;
     end
   end
 

@@ -36,7 +36,10 @@ module ptr_seq_engine #(
     input  wire [TABLES*`PTR_WORD_W-1:0] decoded_data,
     input  wire [            TABLES-1:0] decoded_single,
     input  wire [            TABLES-1:0] decoded_double,
-    // Background reads, decoded and then checked a cycle later
+    // The read decoded now found an error that an earlier read reported
+    output wire [            TABLES-1:0] decoded_repeat,
+    // Background reads, decoded and then checked a cycle later, with
+    // errors already reported left out of the checked flags
     output wire [            TABLES-1:0] background_decode,
     output wire [            TABLES-1:0] background_check,
     output wire [            TABLES-1:0] background_single,
@@ -69,6 +72,7 @@ module ptr_seq_engine #(
   reg [TABLES*WORD_W-1:0] background_data_reg;
   reg [TABLES-1:0] background_single_reg;
   reg [TABLES-1:0] background_double_reg;
+  reg [TABLES-1:0] background_repeat_reg;
   reg [SESSION_W-1:0] scrub_addr_reg;
 
   // Host request
@@ -132,6 +136,12 @@ module ptr_seq_engine #(
       reg [SESSION_W-1:0] port_address;
       reg [WORD_W-1:0] port_word;
       wire writeback;
+      wire port_read;
+      reg read_valid_reg;
+      reg read_repeat_reg;
+      reg last_valid_reg;
+      reg last_error_reg;
+      reg [SESSION_W-1:0] last_address_reg;
 
       // Rewrite a corrected word, or re-encode the raw data of an
       // uncorrectable one so that it is reported once rather than on every
@@ -176,6 +186,38 @@ module ptr_seq_engine #(
       assign ram_address[table_index*SESSION_W+:SESSION_W] = port_address;
       assign ram_word[table_index*WORD_W+:WORD_W] = port_word;
 
+      // Mark a read of the same unwritten word as the read before it. A
+      // message read and a scrub read can meet on one entry in adjacent
+      // cycles, and only the first to decode an error reports it.
+      assign port_read = port_enable && !port_write;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_valid_reg <= 1'b0;
+          last_valid_reg <= 1'b0;
+          last_error_reg <= 1'b0;
+        end else begin
+          read_valid_reg <= port_read;
+          if (port_read) begin
+            last_valid_reg <= 1'b1;
+          end else if (port_enable && (port_address == last_address_reg)) begin
+            last_valid_reg <= 1'b0;
+          end
+          if (read_valid_reg) begin
+            last_error_reg <= decoded_single[table_index] || decoded_double[table_index];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (port_read) begin
+          last_address_reg <= port_address;
+          read_repeat_reg  <= last_valid_reg && (port_address == last_address_reg);
+        end
+      end
+
+      assign decoded_repeat[table_index] = read_valid_reg && read_repeat_reg && last_error_reg;
+
       // Register the decoded word of a background read
       assign background_decode[table_index] = (background_state_reg == BACKGROUND_WAIT) && background_use_reg[table_index];
 
@@ -184,6 +226,7 @@ module ptr_seq_engine #(
           background_data_reg[table_index*WORD_W+:WORD_W] <= decoded_data[table_index*WORD_W+:WORD_W];
           background_single_reg[table_index] <= decoded_single[table_index];
           background_double_reg[table_index] <= decoded_double[table_index];
+          background_repeat_reg[table_index] <= decoded_repeat[table_index];
         end
       end
 
@@ -289,8 +332,8 @@ module ptr_seq_engine #(
   assign host_rsp_valid = host_rsp_valid_reg;
   assign host_rsp_status = host_rsp_status_reg;
   assign host_rsp_word = host_rsp_word_reg;
-  assign background_single = background_single_reg;
-  assign background_double = background_double_reg;
+  assign background_single = background_single_reg & ~background_repeat_reg;
+  assign background_double = background_double_reg & ~background_repeat_reg;
   assign background_session = background_addr_reg;
   assign init_done = init_done_reg;
 
