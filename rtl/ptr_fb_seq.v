@@ -230,6 +230,7 @@ module ptr_fb_seq #(
 
       gap_event_reg <= {
         1'b0,
+        {`PTR_FAULT_WORDS_W{1'b0}},
         `PTR_CAUSE_FB_GAP,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,
@@ -241,6 +242,7 @@ module ptr_fb_seq #(
       // uncorrectable word always belongs to the frame's account
       ecc_event_reg <= {
         1'b0,
+        `PTR_FAULT_ONE_WORD,
         check_double_reg ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,
@@ -251,6 +253,7 @@ module ptr_fb_seq #(
     end else if (background_check) begin
       ecc_event_reg <= {
         background_double,
+        `PTR_FAULT_ONE_WORD,
         background_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE,
         `PTR_TBL_FB_SEQ,
         ACCOUNT_PAD,
