@@ -72,7 +72,8 @@ Units
 Shared modules: ``ptr_ram`` (one-port RAM wrapper, flops up to 4,096 bits,
 ``fakeram7_2048x39`` tiles above), ``ptr_secded_enc`` and ``ptr_secded_dec``
 (Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
-stages) and ``ptr_framer``.
+stages), ``ptr_framer`` and ``ptr_seq_engine`` (the sequence tables' port,
+host access and scrub).
 
 Timebase and phase
 ------------------
@@ -129,7 +130,8 @@ Order timeline
      - Decision; tables commit with it
    * - c17
      - ``out_*``
-     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``
+     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``, with the
+       session's account for the sequence error events
    * - c23
      - 
      - Egress loads the first output beat
@@ -190,7 +192,9 @@ Reference lookups (``ptr_ref``)
 
 ``ses_*`` is valid in ``c4`` (``ses_valid`` pulses). ``ses_account`` is the
 account field of the entry, and an entry whose account is at or above
-``NUM_SESSIONS`` is reported not enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
+``NUM_SESSIONS`` is reported not enabled. ``ses_account_ok`` is set when the
+entry read without an uncorrectable error and its account is below
+``NUM_SESSIONS``, whether or not it is enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
 in ``c7`` and holds the instrument entry (with ``ins_in_range`` for the index
 check) and the account entry of the session's account. Every ``*_error`` is
 an uncorrectable error in that entry.
@@ -414,6 +418,82 @@ are read and written in one access across parallel macros.
      - ptr_ord
      - 32,768 and 16,384
      - 1
+
+Sequence tables
+---------------
+
+The four per-session sequence tables share one engine, ``ptr_seq_engine``.
+The owning unit keeps the RAM, the SECDED coders and the message timing,
+and the engine does the rest: the init sweep, the port arbitration, host
+reads and writes, and the scrub walk. ``ptr_egress`` runs both outbound
+tables from one engine, so a scrub read visits the same index of both.
+
+A message reads its entry and writes the same entry a few cycles later. The
+port goes, in this order, to the init sweep, the message read, the message
+write, a scrub write-back, a host op and a scrub read. A host op or scrub
+read starts only in a cycle that the unit allows, and takes three cycles:
+read, decode and check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Message read
+     - Message write
+     - Background op may start
+   * - Inbound sequence
+     - ``c2``
+     - ``c9``
+     - Odd cycles other than ``c7`` and ``c9``
+   * - Feedback sequence
+     - First read cycle after the frame passes its checks
+     - Three cycles after the read
+     - Write cycles with no frame waiting or in flight
+   * - Exchange and client sequence
+     - ``c17``
+     - ``c20``
+     - No outcome in ``c17`` to ``c20``
+
+A table stores the number minus one, so the zero word of the init sweep
+reads as 1. Host writes subtract one and host reads add one. A host write
+that lands on an entry between a message's read and its write cancels the
+message's write, so the host value is kept. In the check cycle a scrub or
+host read writes back a corrected word, or the raw data of an uncorrectable
+one with new check bits, so that each uncorrectable entry is reported once.
+A message access in that cycle takes the port and the write-back is dropped,
+and the scrubber finds the error again on its next pass.
+
+An error found by a message read is reported with the account of that
+message, and one found by a scrub or host read with the global bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Account of a message read
+     - Event leaves
+   * - Inbound sequence
+     - ``ses_account`` in ``c4``, global when ``ses_account_ok`` is clear
+     - ``c5``
+   * - Feedback sequence
+     - The frame's session lookup (a frame with a bad session never reads
+       the table)
+     - Three cycles after the read
+   * - Exchange and client sequence
+     - ``out_account`` in ``c17``, global when ``out_account_ok`` is clear;
+       for a generated cancel the order's account from the cancel queue
+     - ``c20`` or later, through a four-entry queue per table
+
+A message read and a scrub or host read can meet on one entry in adjacent
+cycles, before either writes it back. The engine marks a read of the same
+unwritten word as the read before it, and when that read already found the
+error, the later read raises no event. Each bad word is then reported once,
+by whichever read decoded it first.
+
+``ptr_ingress`` waits for the session entry, so its event leaves one cycle
+after the decode. Its order events then fall in odd cycles and its scrub
+events, raised one cycle after the scrub check, in even cycles, and the two
+share one fault register.
 
 Scrub
 -----

@@ -95,6 +95,7 @@ module ptr_ord_pipe #(
     // Generated cancel, the cycle after X2
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
+    output wire [SESSION_W-1:0] gc_push_account,
     output wire [`PTR_CLORD_W-1:0] gc_push_clord,
     output wire [INSTR_W-1:0] gc_push_instrument,
     output wire gc_push_side,
@@ -695,6 +696,7 @@ module ptr_ord_pipe #(
       .mres_closed(mres_closed),
       .gc_push_valid(gc_push_valid),
       .gc_push_session(gc_push_session),
+      .gc_push_account(gc_push_account),
       .gc_push_clord(gc_push_clord),
       .gc_push_instrument(gc_push_instrument),
       .gc_push_side(gc_push_side),
