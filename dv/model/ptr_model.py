@@ -29,6 +29,8 @@ from .messages import (
     KIND_CANCEL,
     KIND_NEW,
     KIND_REPLACE,
+    KEY_BANKS,
+    KEY_WAYS,
     MASK32,
     MASK64,
     COUNTER_NAMES,
@@ -55,6 +57,8 @@ from .messages import (
     STATUS_NOT_FOUND,
     STATUS_OK,
     STATUS_REFUSED,
+    STATUS_UNCORRECTABLE,
+    TABLE_ERROR,
     TABLE_FULL,
     TBL_ACCOUNT,
     TBL_CLIENT_SEQ,
@@ -64,11 +68,13 @@ from .messages import (
     TBL_INBOUND_SEQ,
     TBL_INSTRUMENT,
     TBL_ORDER,
+    TBL_ORDER_KEY,
     TBL_POSITION,
     TBL_SESSION,
     TBL_THROTTLE,
     THROTTLE,
     UNKNOWN_ORDER,
+    OP_CLEAR_WAY,
     OP_INVALIDATE,
     OP_READ,
     OP_RESTORE,
@@ -87,6 +93,13 @@ PENDING_NONE = 0
 PENDING_NEW = 1
 PENDING_CANCEL = 2
 PENDING_REPLACE = 3
+
+SEQUENCE_NAMES = {
+    TBL_INBOUND_SEQ: "inbound sequence",
+    TBL_FEEDBACK_SEQ: "feedback sequence",
+    TBL_EXCHANGE_SEQ: "exchange sequence",
+    TBL_CLIENT_SEQ: "client sequence",
+}
 
 # Fields of a reference entry that the tables keep
 REFERENCE_MASKS = {
@@ -271,6 +284,14 @@ class PtrModel:
         self.positions = {}
         self.orders = {}
         self.releases = []
+        self.lost_slots = 0
+
+        # Entries with uncorrectable errors, and what the testbench knows of the order table layout
+        self.sequence_errors = {}
+        self.key_errors = {}
+        self.key_ways = {}
+        self.order_slots = {}
+        self.key_error_global = False
 
         self.global_kill = Timeline(0)
         self.session_kill = {}
@@ -321,9 +342,51 @@ class PtrModel:
         table[session] = (number + 1) & MASK32
         return number
 
+    def sequence_table(self, table):
+        return {
+            TBL_INBOUND_SEQ: self.inbound_seq,
+            TBL_FEEDBACK_SEQ: self.feedback_seq,
+            TBL_EXCHANGE_SEQ: self.exchange_seq,
+            TBL_CLIENT_SEQ: self.client_seq,
+        }[table]
+
+    def plant_sequence_error(self, table, session, as_read):
+        """Mark a sequence entry uncorrectable; as_read is the number a reader will get from it."""
+        self.sequence_errors[(table, session)] = as_read & MASK32
+
+    def read_sequence(self, table, session, account, earliest, latest):
+        """Number of a sequence entry as a message reads it, and whether it was uncorrectable.
+
+        An uncorrectable entry puts the account of the message's session into
+        reject-new and is rewritten with its data as read.
+        """
+        numbers = self.sequence_table(table)
+        as_read = self.sequence_errors.pop((table, session), None)
+        if as_read is None:
+            return numbers.get(session, 1), False
+        self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
+        owner = account if account is not None and account < self.num_sessions else None
+        self.raise_fault(f"uncorrectable {SEQUENCE_NAMES[table]} entry of session {session}", owner,
+                         earliest, latest)
+        numbers[session] = as_read
+        return as_read, True
+
+    def stamp(self, table, session, account, earliest, latest):
+        """Take the next outbound number of a session, as read from its entry."""
+        number, _ = self.read_sequence(table, session, account, earliest, latest)
+        self.sequence_table(table)[session] = (number + 1) & MASK32
+        return number
+
+    def scrub_sequence_error(self, table, session, earliest, latest):
+        """An uncorrectable sequence entry found by the scrubber has no known owner."""
+        if (table, session) in self.sequence_errors:
+            self.read_sequence(table, session, None, earliest, latest)
+
     def reset_session(self, session):
         for table in (self.inbound_seq, self.feedback_seq, self.exchange_seq, self.client_seq):
             table[session] = 1
+        for table in SEQUENCE_NAMES:
+            self.sequence_errors.pop((table, session), None)
         self.tat[session] = 0
 
     # Kill and reject-new state
@@ -421,9 +484,15 @@ class PtrModel:
         reason = self.frame_reason(frame)
         if reason is None:
             entry = self.reference.bank_at(c0).session(message.session)
+            poisoned = False
+            if message.session < self.num_sessions:
+                expected, poisoned = self.read_sequence(TBL_INBOUND_SEQ, message.session, entry.account,
+                                                        c0 - 1, c0 + 25)
             if message.session >= self.num_sessions or not entry.enabled:
                 reason = BAD_SESSION
-            elif message.seq != self.next_number(self.inbound_seq, message.session):
+            elif poisoned:
+                reason = TABLE_ERROR
+            elif message.seq != expected:
                 reason = BAD_SEQUENCE
         if reason is None:
             self.take_number(self.inbound_seq, message.session)
@@ -527,11 +596,19 @@ class PtrModel:
             applies[POSITION] = position
 
         if kind == NEW:
-            full = len(self.orders) >= self.num_orders
+            full = len(self.orders) + self.lost_slots >= self.num_orders
             key = (account, message.instrument)
             if key not in self.positions and len(self.positions) >= self.num_instruments:
                 full = True
             applies[TABLE_FULL] = {full}
+
+        if self.key_error_of(message.session, message.clord) is not None:
+            # The key lookup reads the poisoned way, so nothing else can be decided
+            self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
+            owner = account if account < self.num_sessions and not self.key_error_global else None
+            self.raise_fault(f"uncorrectable order key of {message.session}/{message.clord}", owner,
+                             c0 - 1, c0 + 28)
+            return [TABLE_ERROR]
 
         reasons = []
         for code in sorted(applies):
@@ -606,8 +683,8 @@ class PtrModel:
             self.raise_fault("feedback session", None, earliest, latest)
             return None
         account = entry.account
-        expected = self.next_number(self.feedback_seq, message.session)
-        if message.seq != expected:
+        expected, poisoned = self.read_sequence(TBL_FEEDBACK_SEQ, message.session, account, earliest, latest)
+        if message.seq != expected and not poisoned:
             self.raise_fault(f"feedback sequence {message.seq} for {expected}", account, earliest, latest)
         self.feedback_seq[message.session] = (message.seq + 1) & MASK32
 
@@ -721,6 +798,56 @@ class PtrModel:
             if self.tracker is None or self.tracker[1] != (TBL_POSITION, key):
                 del self.positions[key]
 
+    # Order key ways
+
+    def key_error_of(self, session, clord):
+        for place, error in self.key_errors.items():
+            if self.key_ways.get(place) == (session, clord):
+                return error
+        return None
+
+    def place_key(self, index, way, session, clord):
+        """Record the way that holds an order's key, as the testbench found it."""
+        self.key_ways[(index, way)] = (session, clord)
+
+    def plant_key_error(self, index, way, slot_readable=True):
+        self.key_errors[(index, way)] = {"slot_readable": slot_readable}
+
+    def clear_way(self, index, way):
+        """Write a key way empty; delete its order without releasing its exposure."""
+        error = self.key_errors.pop((index, way), None)
+        key = self.key_ways.pop((index, way), None)
+        order = self.orders.get(key) if key is not None else None
+        if order is not None:
+            del self.orders[key]
+            if error is not None and not error["slot_readable"]:
+                self.lost_slots += 1
+                self.log_fault()
+                self.note(f"clear way {index}/{way}: slot of order {key[0]}/{key[1]} lost")
+            else:
+                self.note(f"clear way {index}/{way} deletes order {key[0]}/{key[1]}")
+        return STATUS_OK if error is None else STATUS_UNCORRECTABLE
+
+    def log_fault(self):
+        """A fault that is logged and counted but puts nothing into reject-new."""
+        self.counters["CNT_FAULTS"] = (self.counters["CNT_FAULTS"] + 1) & MASK32
+        if self.errlog_held < 16:
+            self.errlog_held += 1
+        else:
+            self.counters["CNT_LOG_OVERFLOW"] += 1
+
+    def order_words(self, slot):
+        """Words and masks of an order data slot whose order the testbench located."""
+        key = self.order_slots.get(slot)
+        order = self.orders.get(key) if key is not None else None
+        if order is None:
+            return [0] * 8, [1 << 16] + [0] * 7
+        head = order.session | 1 << 16 | int(order.closed) << 17 | order.pending << 18 | order.side << 20
+        words = [head, order.clord, order.instrument, order.price, order.total & MASK32,
+                 order.executed & MASK32, order.new_price, order.new_total]
+        replace_mask = MASK32 if order.pending == PENDING_REPLACE else 0
+        return words, [0x1FFFFF] + [MASK32] * 5 + [replace_mask] * 2
+
     def prune_releases(self, cycle):
         self.releases = [r for r in self.releases if r.last_beat + 14 > cycle - 64]
 
@@ -806,6 +933,8 @@ class PtrModel:
             if not self.table_index_ok(table, index, key):
                 return STATUS_BAD_INDEX, None
             if table == TBL_ORDER:
+                if index in self.order_slots:
+                    return STATUS_OK, self.order_words(index)[0]
                 self.note(f"order table slot {index} read at cycle {cycle} is not predicted (free-list slots)")
             return self.entry_words(table, index, key, bank)
         if op == OP_WRITE:
@@ -854,6 +983,12 @@ class PtrModel:
                 return STATUS_BAD_COMMAND, None
             self.error(f"order invalidate at cycle {cycle} is not modelled (data slots are not predicted)")
             return STATUS_OK, None
+        if op == OP_CLEAR_WAY:
+            if table != TBL_ORDER_KEY:
+                return STATUS_BAD_COMMAND, None
+            if index >= KEY_BANKS * self.num_orders // 8:
+                return STATUS_BAD_INDEX, None
+            return self.clear_way(index, key % KEY_WAYS), None
         return STATUS_BAD_COMMAND, None
 
     # Recovery and mass cancel

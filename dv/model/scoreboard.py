@@ -314,19 +314,20 @@ class Scoreboard:
             elif len(reasons) > 1:
                 self.either += 1
                 model.note(f"{label}: either of {expected_names} is allowed, design gave {msg.reason_name(chosen)}")
-            self.check_output(label, data, observed, output, message, c0, frame)
+            self.check_output(label, data, observed, output, message, c0, frame, bank)
 
         # Apply the outcome
         self.reason_counts[chosen] = self.reason_counts.get(chosen, 0) + 1
+        account = bank.session(message.session).account
         if chosen is None:
             model.counters["CNT_FORWARDED"] += 1
             if observed == "missing":
-                model.take_number(model.exchange_seq, message.session)
+                model.stamp(msg.TBL_EXCHANGE_SEQ, message.session, account, c0 - 1, c0 + 40)
             model.commit(message, c0, bank)
         else:
             model.counters["CNT_REJECTED"] += 1
             if observed == "missing" and message.session < self.num_sessions:
-                model.take_number(model.client_seq, message.session)
+                model.stamp(msg.TBL_CLIENT_SEQ, message.session, account, c0 - 1, c0 + 40)
 
     def is_reject_of(self, out, data):
         return (
@@ -338,15 +339,18 @@ class Scoreboard:
             and out[32:64] == data[32:64]
         )
 
-    def check_output(self, label, data, observed, output, message, c0, frame):
+    def check_output(self, label, data, observed, output, message, c0, frame, bank):
         model = self.model
+        account = bank.session(message.session).account
+        # The outbound entry is read at the latest as the first beat leaves
+        window = (c0 - 1, output.first + 16)
         if observed == "forward":
-            seq = model.take_number(model.exchange_seq, message.session)
+            seq = model.stamp(msg.TBL_EXCHANGE_SEQ, message.session, account, *window)
             expected = msg.forward_bytes(data, seq)
             stream = "m_exch"
         else:
             if message.session < self.num_sessions:
-                seq = model.take_number(model.client_seq, message.session)
+                seq = model.stamp(msg.TBL_CLIENT_SEQ, message.session, account, *window)
             else:
                 seq = 0
             expected = msg.reject_bytes(data, output.data[21], seq)
@@ -428,8 +432,9 @@ class Scoreboard:
         self.check_beats(label, stream, frame)
 
         # Compare with both readings of the header bytes
-        table = model.exchange_seq if stream == "m_exch" else model.client_seq
-        seq = model.take_number(table, message.session)
+        table = msg.TBL_EXCHANGE_SEQ if stream == "m_exch" else msg.TBL_CLIENT_SEQ
+        account = model.reference.active().session(message.session).account
+        seq = model.stamp(table, message.session, account, frame.first - 24, frame.first + 16)
         if stream == "m_exch":
             candidates = {style: msg.generated_cancel_bytes(*names, seq, header)
                           for style, header in (("with header", True), ("all zero", False))}
@@ -572,6 +577,8 @@ class Scoreboard:
                     self.tbl_mask = [msg.MASK32] + [0] * 7
                 elif table == msg.TBL_THROTTLE:
                     self.tbl_mask = [msg.MASK32] * 2 + [0] * 6
+                elif table == msg.TBL_ORDER:
+                    self.tbl_mask = model.order_words(index)[1]
                 else:
                     self.tbl_mask = [msg.MASK32] * 8
 
