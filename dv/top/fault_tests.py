@@ -1147,3 +1147,527 @@ async def ecc_count_per_word(dut):
     assert counted == expected, f"CNT_ECC_SINGLE rose by {counted} for {expected} corrected errors"
     await tb.read_state(config)
     finish(tb, plan)
+
+
+# Sequence entry errors
+
+CAUSE_UNMATCHED = 0x04
+CAUSE_SLOT_LOST = 0x08
+
+SEQUENCE_RAMS = {
+    msg.TBL_INBOUND_SEQ: INBOUND_SEQ_RAM,
+    msg.TBL_FEEDBACK_SEQ: FEEDBACK_SEQ_RAM,
+    msg.TBL_EXCHANGE_SEQ: egress_seq_ram(0),
+    msg.TBL_CLIENT_SEQ: egress_seq_ram(1),
+}
+
+# Two check bits keep the data as read equal to the number stored; the
+# outbound tables also get one data bit, so a stamp shows the number as read
+SEQUENCE_FLIPS = {
+    msg.TBL_INBOUND_SEQ: [33, 36],
+    msg.TBL_FEEDBACK_SEQ: [32, 37],
+    msg.TBL_EXCHANGE_SEQ: [4, 35],
+    msg.TBL_CLIENT_SEQ: [6, 34],
+}
+
+SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT = 6, 7, 3
+TRADING_SESSIONS = range(6)
+
+
+def sequence_config():
+    return standard_config(
+        sessions=8,
+        instruments=8,
+        instrument=lambda: Instrument(low=50, high=5000, max_quantity=500),
+        account=lambda: Account(max_notional=2_000_000),
+    )
+
+
+def outbound_count(tb, table, session):
+    """Frames of a session seen so far on the stream that a table numbers."""
+    stream = "m_exch" if table == msg.TBL_EXCHANGE_SEQ else "m_client"
+    return sum(1 for frame in tb.epoch.outputs[stream] if msg.decode(frame.data).session == session)
+
+
+def number_as_read(tb, backdoor, table, session, bits, expected):
+    """Number that a reader takes from a sequence entry after the planned flips.
+
+    The stored word of a table is its number or the number minus one, so the
+    offset is taken from the stored word and the number the testbench expects.
+    """
+    stored = backdoor.peek(SEQUENCE_RAMS[table], session, 0) & DATA_MASK
+    offset = (expected - stored) & DATA_MASK
+    if offset not in (0, 1):
+        raise TestbenchError(f"table {table} entry {session} stores {stored}, expected number {expected}")
+    flipped = stored
+    for bit in bits:
+        if bit < 32:
+            flipped ^= 1 << bit
+    return (flipped + offset) & DATA_MASK
+
+
+async def plant_sequence(tb, backdoor, plan, table, session, expected):
+    bits = SEQUENCE_FLIPS[table]
+    as_read = number_as_read(tb, backdoor, table, session, bits, expected)
+    planted = await plant(tb, backdoor, f"table {table} entry {session}", SEQUENCE_RAMS[table], session, 0, bits)
+    plan.at(planted.cycle, lambda board: board.model.plant_sequence_error(table, session, as_read))
+    tb.log.info("table %d entry of session %d reads as %d (expected number %d)", table, session, as_read, expected)
+    return planted, as_read
+
+
+class Checks:
+    """Failed expectations, logged as they occur and raised together at the end."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.failed = []
+
+    def expect(self, condition, text):
+        if not condition:
+            self.failed.append(text)
+            self.tb.log.error("check: %s", text)
+        return condition
+
+    def finish(self, plan):
+        try:
+            finish(self.tb, plan)
+        except AssertionError as error:
+            self.failed.append(str(error))
+        if self.failed:
+            raise AssertionError(f"{len(self.failed)} checks failed, first: {self.failed[0]}")
+
+
+def first_set(reads):
+    return next((cycle for cycle, bit in reads if bit), None)
+
+
+async def restore_exposure(tb, account):
+    """Snapshot an exposure entry and restore it as read."""
+    status, words = await tb.table_read(msg.TBL_EXPOSURE, account, op=msg.OP_SNAPSHOT)
+    assert status == msg.STATUS_OK, f"snapshot of account {account} returned status {status}"
+    for word, value in enumerate(words):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+    tb.tbl_data = list(words)
+    status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+    assert status == msg.STATUS_OK, f"restore of account {account} returned status {status}"
+
+
+async def quiesce(tb, background, exchange):
+    await background.stop()
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain(limit=40_000)
+
+
+def outcome_since(tb, message, since):
+    """Outcome of a request sent after a cycle, told apart from earlier requests with its number or ID."""
+    for frame in tb.epoch.outputs["m_client"]:
+        data = frame.data
+        if frame.first > since and data[2] == msg.REJECT and data[22] == message.type \
+                and msg.decode(data).session == message.session and msg.field_u32(data, 24) == message.seq \
+                and msg.field_u32(data, 12) == message.clord:
+            return data[21]
+    for frame in tb.epoch.outputs["m_exch"]:
+        sent = msg.decode(frame.data)
+        if frame.first > since and not frame.generated \
+                and (sent.type, sent.session, sent.clord) == (message.type, message.session, message.clord):
+            return "forward"
+    return None
+
+
+async def wait_outcomes(tb, messages, since, limit=4000):
+    """Wait for the outcome of each request, with other traffic still running."""
+    start = tb.cycle
+    while any(outcome_since(tb, message, since) is None for message in messages):
+        if tb.cycle - start > limit:
+            raise TestbenchError(f"no outcome for {len(messages)} requests within {limit} cycles")
+        await tb.cycles(8)
+    return [outcome_since(tb, message, since) for message in messages]
+
+
+async def check_orders(tb, checks, client, sessions, expected, label, instrument=1):
+    since = tb.cycle
+    sent = [client.send(client.new(session, instrument, msg.BUY, 100, 5)) for session in sessions]
+    results = await wait_outcomes(tb, sent, since)
+    tb.log.info("%s: orders from sessions %s gave %s", label, list(sessions), results)
+    checks.expect(results == [expected] * len(sent), f"{label}: orders gave {results}, expected {expected}")
+
+
+async def sequence_error(dut, table, seed):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=seed)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    session, sibling, account = SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT
+    exchange = ManualExchange(tb, tb.rng, manual=(session, sibling), delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+
+    # Rest one order on the faulted session; the feedback case leaves it unacknowledged
+    resting = client.send(client.new(session, 7, msg.BUY, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(resting)
+    if table != msg.TBL_FEEDBACK_SEQ:
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+        await tb.drain()
+
+    # Start traffic on the other accounts
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+
+    # Plant the error and send the message that reads the entry
+    if table == msg.TBL_INBOUND_SEQ:
+        expected = client.next_seq(session)
+    elif table == msg.TBL_FEEDBACK_SEQ:
+        expected = exchange.seq.get(session, 1)
+    else:
+        expected = outbound_count(tb, table, session) + 1
+    planted, as_read = await plant_sequence(tb, backdoor, plan, table, session, expected)
+    since = tb.cycle
+    polling = cocotb.start_soon(poll_until(tb, reject_new_address(account), planted.cycle + 120))
+    if table == msg.TBL_FEEDBACK_SEQ:
+        reader = exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW)
+        exchange.send(reader)
+    elif table == msg.TBL_CLIENT_SEQ:
+        # A collar reject leaves on m_client and advances the inbound number
+        reader = client.send(client.new(session, 7, msg.BUY, 9000, 5))
+    else:
+        reader = client.send(client.new(session, 7, msg.BUY, 100, 5), advance=table != msg.TBL_INBOUND_SEQ)
+    await polling
+
+    # Find the reading frame and when the account went into reject-new
+    frames = tb.epoch.feedback if table == msg.TBL_FEEDBACK_SEQ else tb.epoch.orders
+    frame = next(f for f in frames if f.first >= planted.cycle and msg.decode(f.data).session == session)
+    start = frame.last if table == msg.TBL_FEEDBACK_SEQ else frame.first
+    reads = reject_new_reads(tb, account, planted.cycle)
+    set_at = first_set(reads)
+    tb.log.info("reading frame %s in cycle %d; REJECT_NEW first read set in cycle %s (%s cycles after)",
+                "last beat" if table == msg.TBL_FEEDBACK_SEQ else "c0", start, set_at,
+                None if set_at is None else set_at - start)
+    checks.expect(set_at is not None, f"account {account} not in reject-new after the table {table} error")
+    early = [cycle for cycle, bit in reads if bit and cycle < start]
+    checks.expect(not early, f"account {account} in reject-new in cycles {early[:4]}, before the reading frame")
+
+    # Check the outcome of the reading message
+    if table == msg.TBL_FEEDBACK_SEQ:
+        tb.log.info("feedback frame with sequence %d applied to an uncorrectable entry", reader.seq)
+    else:
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        wanted = {msg.TBL_INBOUND_SEQ: msg.TABLE_ERROR, msg.TBL_EXCHANGE_SEQ: "forward",
+                  msg.TBL_CLIENT_SEQ: msg.PRICE_COLLAR}[table]
+        tb.log.info("reading message gave %s, expected %s", result, wanted)
+        checks.expect(result == wanted, f"reading message gave {result}, expected {wanted}")
+    if table in (msg.TBL_EXCHANGE_SEQ, msg.TBL_CLIENT_SEQ):
+        stream = "m_exch" if table == msg.TBL_EXCHANGE_SEQ else "m_client"
+        stamped = [msg.decode(f.data).seq for f in tb.epoch.outputs[stream]
+                   if f.first > planted.cycle and msg.decode(f.data).session == session]
+        tb.log.info("%s numbers of session %d after the error: %s", stream, session, stamped)
+        checks.expect(stamped[:1] == [as_read],
+                      f"{stream} stamped {stamped[:1]}, expected the number as read {as_read}")
+
+    # Check that the account rejects new orders and the others still trade
+    await check_orders(tb, checks, client, (session, sibling), msg.REJECT_NEW, "faulted account")
+    await check_orders(tb, checks, client, (0, 2, 4), "forward", "other accounts")
+
+    # Check the log entry
+    entries = await read_log(tb)
+    found = [(cause, logged, scope, owner, index) for cause, logged, scope, owner, index, _ in entries]
+    checks.expect(found == [(CAUSE_UNCORRECTABLE, table, 0, account, session)], (
+        f"log entries {found}, expected cause 0x02 table {table} global 0 account {account} entry {session}"
+    ))
+    double = await tb.read(counter_address("CNT_ECC_DOUBLE"))
+    tb.log.info("CNT_ECC_DOUBLE %d after the error", double)
+
+    # Recover the account: arm, rewrite the entry, restore its exposure, clear
+    await quiesce(tb, background, exchange)
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    if table == msg.TBL_INBOUND_SEQ:
+        await tb.table_write(table, session, [client.next_seq(session)] + [0] * 7)
+    else:
+        await tb.write(msg.REG_SESSION_RESET, session)
+        await tb.wait_idle()
+        client.seq[session] = 1
+        exchange.seq[session] = 1
+    await restore_exposure(tb, account)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    checks.expect(refused == 0, f"clear of account {account} refused after the rewrite and restore")
+    await tb.cycles(40)
+    await check_orders(tb, checks, client, (session, sibling), "forward", "after the recovery")
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def seq_error_inbound(dut):
+    await sequence_error(dut, msg.TBL_INBOUND_SEQ, 91)
+
+
+@cocotb.test()
+async def seq_error_feedback(dut):
+    await sequence_error(dut, msg.TBL_FEEDBACK_SEQ, 92)
+
+
+@cocotb.test()
+async def seq_error_outbound(dut):
+    await sequence_error(dut, msg.TBL_EXCHANGE_SEQ, 93)
+
+
+@cocotb.test()
+async def seq_error_outbound_client(dut):
+    await sequence_error(dut, msg.TBL_CLIENT_SEQ, 94)
+
+
+@cocotb.test()
+async def seq_error_scrub(dut):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=95)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = ManualExchange(tb, tb.rng, delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+
+    # Plant one error in each table, on sessions that carry no traffic
+    quiet = {table: tb.num_sessions - 1 - number for number, table in enumerate(msg.SEQUENCE_TABLES)}
+    plants = {}
+    for table, session in quiet.items():
+        plants[table] = await plant_sequence(tb, backdoor, plan, table, session, 1)
+
+    # Wait for the scrubber to rewrite each entry with its data as read
+    limit = 3 * 64 * tb.num_sessions + 1000
+    fixes = await scrub_rewrites(tb, backdoor, [planted for planted, _ in plants.values()], limit)
+    for (table, (planted, _)), fix in zip(plants.items(), fixes):
+        if not checks.expect(fix is not None, f"table {table} entry {quiet[table]} not rewritten in {limit} cycles"):
+            fix = tb.cycle
+        plan.at(fix, lambda board, table=table, session=quiet[table], start=planted.cycle, fix=fix:
+                board.model.scrub_sequence_error(table, session, start, fix + 16))
+        tb.log.info("table %d entry %d rewritten in cycle %d, %d after the flip",
+                    table, quiet[table], fix, fix - planted.cycle)
+    await tb.cycles(40)
+    status = await tb.read(msg.REG_STATUS)
+    checks.expect(status & msg.STATUS_GLOBAL_REJECT_NEW, "scrubbed sequence errors did not set global reject-new")
+    await check_orders(tb, checks, client, (0, 3, 6), msg.REJECT_NEW, "in global reject-new")
+
+    # Check one log entry per table, each global and naming the session
+    entries = await read_log(tb)
+    found = sorted((cause, table, scope, index) for cause, table, scope, _, index, _ in entries)
+    wanted = sorted((CAUSE_UNCORRECTABLE, table, 1, session) for table, session in quiet.items())
+    checks.expect(found == wanted, f"log entries {found}, expected {wanted}")
+
+    # Clear global reject-new and trade again
+    await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+    checks.expect(refused == 0, "global clear refused after the scrubbed errors")
+    await tb.cycles(40)
+    await check_orders(tb, checks, client, (0, 3, 6), "forward", "after the global clear")
+    await quiesce(tb, background, exchange)
+    for table, session in quiet.items():
+        status, words = await tb.table_read(table, session, words=1)
+        tb.log.info("table %d entry %d reads %s after the scrub", table, session, words)
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+async def scrub_rewrites(tb, backdoor, plants, limit):
+    """Cycles in which planted double-bit errors are first rewritten."""
+    start = tb.cycle
+    stored = []
+    for planted in plants:
+        flipped = planted.original
+        for bit in planted.bits:
+            flipped ^= 1 << bit
+        stored.append(flipped)
+    fixes = [None] * len(plants)
+    while None in fixes and tb.cycle - start <= limit:
+        await tb.cycles(1)
+        for number, planted in enumerate(plants):
+            if fixes[number] is None and backdoor.peek(planted.path, planted.address, planted.column) != stored[number]:
+                fixes[number] = tb.cycle
+    return fixes
+
+
+# Order-key ways
+
+def key_image(tb, backdoor):
+    """Every stored code word of the order key table, by (bank, bucket, column)."""
+    image = {}
+    for bank in range(msg.KEY_BANKS):
+        path = key_ram(bank)
+        columns = backdoor.columns(path)
+        ram = backdoor.ram(path)
+        for bucket in range(tb.num_orders // 8):
+            row = ram.g_macro.g_row[bucket // MACRO_DEPTH]
+            for column in range(columns):
+                image[(bank, bucket, column)] = row.g_col[column].u_macro.mem[bucket % MACRO_DEPTH].value.to_unsigned()
+    return image
+
+
+def changed_ways(before, after):
+    """(bank, bucket, way) of every way whose words differ between two images."""
+    return sorted({(bank, bucket, column // 2) for (bank, bucket, column), word in after.items()
+                   if before[(bank, bucket, column)] != word})
+
+
+def way_index(tb, bank, bucket):
+    return bank * (tb.num_orders // 8) + bucket
+
+
+@cocotb.test()
+async def clear_way_under_traffic(dut):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=96)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    session, sibling, account = SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT
+    exchange = ManualExchange(tb, tb.rng, manual=(session, sibling), delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+
+    # Enter the target order alone and find its key way and data slot
+    before = key_image(tb, backdoor)
+    target = client.send(client.new(session, 7, msg.BUY, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(target)
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    after = key_image(tb, backdoor)
+    ways = changed_ways(before, after)
+    assert len(ways) == 1, f"entering one order changed key ways {ways}"
+    bank, bucket, way = ways[0]
+    index = way_index(tb, bank, bucket)
+    slot = backdoor.find_order(session, target.clord, tb.num_orders)
+    words = [after[(bank, bucket, 2 * way + word)] for word in range(2)]
+    tb.log.info("order %d/%d: key in bank %d bucket %d way %d (index %d), data slot %d, key words %s",
+                session, target.clord, bank, bucket, way, index, slot, [hex(w) for w in words])
+    plan.at(0, lambda board: board.model.place_key(index, way, session, target.clord))
+    plan.at(0, lambda board: board.model.order_slots.__setitem__(slot, (session, target.clord)))
+    empty = [before[(bank, bucket, 2 * way + word)] for word in range(2)]
+    spare = next((w for w in range(msg.KEY_WAYS)
+                  if w != way and [after[(bank, bucket, 2 * w + word)] for word in range(2)] == empty), None)
+
+    # Plant the error in the word that holds the client order ID, so the slot number stays readable
+    clord_words = [word for word in range(2) if words[word] & DATA_MASK == target.clord]
+    if len(clord_words) != 1:
+        raise TestbenchError(f"no single key word holds client order ID {target.clord}: {[hex(w) for w in words]}")
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+    planted = await plant(tb, backdoor, "order key way", key_ram(bank), bucket, 2 * way + clord_words[0], [3, 17])
+    plan.at(planted.cycle, lambda board: board.model.plant_key_error(index, way))
+
+    # Read the way with a cancel of the order, and watch the account go into reject-new
+    polling = cocotb.start_soon(poll_until(tb, reject_new_address(account), planted.cycle + 120))
+    since = tb.cycle
+    cancel = client.send(client.cancel(session, target.clord))
+    await polling
+    reason = (await wait_outcomes(tb, [cancel], since))[0]
+    frame = next(f for f in tb.epoch.orders if f.first >= planted.cycle and msg.decode(f.data).session == session)
+    reads = reject_new_reads(tb, account, planted.cycle)
+    set_at = first_set(reads)
+    tb.log.info("cancel c0 %d gave %s; REJECT_NEW first read set in cycle %s (%s cycles after c0)",
+                frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
+    checks.expect(reason == msg.TABLE_ERROR,
+                  f"cancel reading the poisoned way gave {reason}, expected table error")
+
+    # Check the log entry names the bank and bucket
+    entries = await read_log(tb)
+    found = [(cause, table, scope, owner, entry) for cause, table, scope, owner, entry, _ in entries]
+    by_cancel = [entry for entry in entries
+                 if entry[:2] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY) and entry[4] == index
+                 and frame.first - 4 <= entry[5] <= frame.first + 44]
+    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 entry {index} from the cancel")
+
+    # The poisoned way's owner is unreadable, so either the cancel's account or the global scope may take it
+    scope_global = bool(by_cancel) and by_cancel[0][2] == 1
+    if scope_global:
+        plan.at(0, lambda board: setattr(board.model, "key_error_global", True))
+        tb.log.info("the key error found by the cancel put the global scope into reject-new")
+    else:
+        checks.expect(set_at is not None, f"account {account} not in reject-new after the key error")
+        checks.expect(not by_cancel or by_cancel[0][3] == account, f"log entry {by_cancel[:1]} names another account")
+    walker = [entry for entry in entries if entry[2] and entry not in by_cancel]
+    for entry in walker:
+        plan.fault("order key found by the walker", None, entry[5] - 24, entry[5] + 16)
+
+    # Clear the way under traffic, then an empty way and an index past the table
+    await tb.set_window(index, way)
+    status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+    cleared = [backdoor.peek(key_ram(bank), bucket, 2 * way + word) for word in range(2)]
+    tb.log.info("clear way %d/%d: status %d, way now %s (empty ways hold %s)",
+                index, way, status, [hex(w) for w in cleared], [hex(w) for w in empty])
+    checks.expect(status == msg.STATUS_UNCORRECTABLE,
+                  f"clear of the poisoned way returned status {status}, expected 4")
+    checks.expect(cleared == empty, "cleared way does not read as an empty way")
+    if spare is not None:
+        await tb.set_window(index, spare)
+        status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+        tb.log.info("clear of empty way %d/%d: status %d", index, spare, status)
+        checks.expect(status == msg.STATUS_OK, f"clear of an empty way returned status {status}")
+    outside = msg.KEY_BANKS * tb.num_orders // 8
+    await tb.set_window(outside, 0)
+    status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+    tb.log.info("clear of index %d: status %d", outside, status)
+    checks.expect(status == msg.STATUS_BAD_INDEX,
+                  f"clear of index {outside} returned status {status}, expected 2")
+
+    # Fill the deleted order, which must find no order
+    fill = exchange.feedback(msg.FILL, book, price=100, quantity=5)
+    exchange.send(fill)
+    await tb.cycles(120)
+    entries = await read_log(tb)
+    found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
+    checks.expect((CAUSE_UNMATCHED, 0, account) in found,
+                  f"fill of the deleted order logged {found}, expected unmatched")
+
+    # Stop traffic, check the data slot and bring the account back
+    await quiesce(tb, background, exchange)
+    status, words = await tb.table_read(msg.TBL_ORDER, slot)
+    tb.log.info("data slot %d after the clear: status %d, word 0 0x%08x", slot, status, words[0] if words else 0)
+    checks.expect(status == msg.STATUS_OK and not words[0] >> 16 & 1,
+                  f"data slot {slot} read status {status}, or still valid after the clear")
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    await restore_exposure(tb, account)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    checks.expect(refused == 0, f"clear of account {account} refused after the restore")
+    if walker or scope_global:
+        await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+        refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+        checks.expect(refused == 0, "global clear refused")
+    await tb.cycles(40)
+
+    # Reuse the client order ID under traffic and find where its key went
+    background = Background(tb, client, requests)
+    before = key_image(tb, backdoor)
+    since = tb.cycle
+    reuse = client.send(client.new(session, 7, msg.SELL, 120, 10, clord=target.clord))
+    result = (await wait_outcomes(tb, [reuse], since))[0]
+    tb.log.info("new order reusing ID %d gave %s", target.clord, result)
+    checks.expect(result == "forward", f"new order reusing the deleted order's ID gave {result}")
+    await quiesce(tb, background, exchange)
+    landed = [place for place in changed_ways(before, key_image(tb, backdoor))
+              if backdoor.peek(key_ram(place[0]), place[1], 2 * place[2]) & DATA_MASK == target.clord
+              or backdoor.peek(key_ram(place[0]), place[1], 2 * place[2] + 1) & DATA_MASK == target.clord]
+    tb.log.info("the reused ID took key ways %s", landed)
+    reslot = backdoor.find_order(session, target.clord, tb.num_orders)
+    moved = tb.cycle
+
+    def relocate(board):
+        board.model.order_slots.pop(slot, None)
+        board.model.order_slots[reslot] = (session, target.clord)
+
+    plan.at(moved, relocate)
+    exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(reuse), kind=msg.KIND_NEW))
+    await tb.drain()
+    await tb.table_read(msg.TBL_ORDER, reslot)
+    plan.allow("CNT_ECC_DOUBLE", 4)
+    plan.allow("CNT_FAULTS", 4)
+    plan.allow("ERRLOG_STATUS", 4)
+    await tb.read_state(config)
+    checks.finish(plan)

@@ -33,6 +33,12 @@ CASES = [
     ("host_tests", "mass_cancel_load", "min", None, False),
     ("host_tests", "mass_cancel_late_answers", "min", None, False),
     ("host_tests", "unsolicited_cancel", "min", None, False),
+    ("fault_tests", "seq_error_inbound", "min", None, False),
+    ("fault_tests", "seq_error_feedback", "min", None, False),
+    ("fault_tests", "seq_error_outbound", "min", None, False),
+    ("fault_tests", "seq_error_outbound_client", "min", None, False),
+    ("fault_tests", "seq_error_scrub", "min", None, False),
+    ("fault_tests", "clear_way_under_traffic", "min", None, False),
     ("fault_tests", "scrub_period", "max", SIBLING_COUNT, True),
 ]
 
