@@ -150,7 +150,10 @@ and logs that it did. This happens for these cases:
   may be zero (as the layout says of every other byte) or 64 and 1, provided
   one reading is used throughout;
 * a position entry whose quantities are all zero, which may read as not found
-  or as an entry of zeros.
+  or as an entry of zeros;
+* the scope of an order-key error found by a message, which may be the
+  message's account or, because the way's own key is unreadable, the global
+  scope. The test reads the log entry and follows the scope it names.
 
 The ``m_exch`` and ``m_client`` sequence numbers are stamped in the order the
 frames are seen on each stream, because generated cancels may fall between
@@ -397,6 +400,16 @@ exact count, and a restore may write back only what the host read. Errors
 are planted by flipping stored bits at the backdoor paths of the
 microarchitecture document.
 
+The model also keeps what a planted error does to a sequence entry. The test
+gives it the number that a reader will take from the entry (two flipped check
+bits leave the stored number, a flipped data bit changes it), and the model
+applies the rules of the specification to the first message that reads the
+entry, or to the scrubber when the test sees the entry rewritten. For the
+order table, the test locates a key way and a data slot by reading the key
+and data RAMs before and after it enters an order, and tells the model. The
+model then predicts reads of that data slot and the effect of clearing that
+way.
+
 .. list-table::
    :header-rows: 1
 
@@ -453,6 +466,35 @@ microarchitecture document.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``seq_error_inbound[min]``
+     - Double-bit error in one session's inbound sequence entry while three
+       other accounts trade at line rate. The next frame of the session is
+       rejected with table error and does not advance the number, its
+       account goes into reject-new and the others keep trading. The log
+       entry holds cause 0x02, table 6, the session and the account. The
+       account is then recovered by a rewrite of the entry, a restore and a
+       clear
+   * - ``seq_error_feedback[min]``
+     - The same for the feedback sequence entry, read by an ack that is
+       still applied, with a session reset in the recovery
+   * - ``seq_error_outbound[min]``, ``seq_error_outbound_client[min]``
+     - The same for the exchange and client sequence entries, read by a
+       forward and by a collar reject. The error flips one data bit, so the
+       outcome must carry the number as read and the entry then holds that
+       number plus one
+   * - ``seq_error_scrub[min]``
+     - One error in each of the four sequence tables on sessions with no
+       traffic. The scrubber rewrites each entry with its data as read, the
+       global scope goes into reject-new with four global log entries, and a
+       global clear lets the traffic through again
+   * - ``clear_way_under_traffic[min]``
+     - Double-bit error in the client order ID word of an occupied key way
+       under traffic. A cancel of the order gets table error and logs table
+       11 with the bank and bucket. Clear way returns 4 and leaves the way
+       empty, an empty way returns 0 and an index past the table 2. A fill
+       of the deleted order is unmatched, its data slot reads as not valid,
+       its open exposure stays, and after recovery a new order of the same
+       session takes its client order ID again
 
 Not yet covered
 ---------------
@@ -466,7 +508,10 @@ The following are not exercised by any top-level test:
 * the order-table fill on the maximum build (32,768 orders would take about
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
-  predict;
+  predict, except the slots that ``clear_way_under_traffic`` locates;
+* clearing a way whose slot number is unreadable (a lost slot), and the
+  same for a way that a message reads between the command and its busy bit
+  clearing;
 * ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
   done interrupt;
 * session reset and host writes to live tables while traffic is in flight
