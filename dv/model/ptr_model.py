@@ -823,6 +823,7 @@ class PtrModel:
             if error is not None and not error["slot_readable"]:
                 self.lost_slots += 1
                 self.log_fault()
+                self.order_slots = {slot: held for slot, held in self.order_slots.items() if held != key}
                 self.note(f"clear way {index}/{way}: slot of order {key[0]}/{key[1]} lost")
             else:
                 self.note(f"clear way {index}/{way} deletes order {key[0]}/{key[1]}")

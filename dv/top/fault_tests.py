@@ -1518,6 +1518,79 @@ def way_index(tb, bank, bucket):
     return bank * (tb.num_orders // 8) + bucket
 
 
+class KeyPlace:
+    """Where one order's key and data are stored, found by entering the order alone."""
+
+    def __init__(self, tb, backdoor, before, after, message):
+        ways = changed_ways(before, after)
+        if len(ways) != 1:
+            raise TestbenchError(f"entering order {message.session}/{message.clord} changed key ways {ways}")
+        self.bank, self.bucket, self.way = ways[0]
+        self.index = way_index(tb, self.bank, self.bucket)
+        self.slot = backdoor.find_order(message.session, message.clord, tb.num_orders)
+        self.words = [after[(self.bank, self.bucket, 2 * self.way + word)] for word in range(2)]
+        self.empty = [before[(self.bank, self.bucket, 2 * self.way + word)] for word in range(2)]
+        self.spare = next((way for way in range(msg.KEY_WAYS) if way != self.way and
+                           [after[(self.bank, self.bucket, 2 * way + word)] for word in range(2)] == self.empty),
+                          None)
+        clord_words = [word for word in range(2) if self.words[word] & DATA_MASK == message.clord]
+        if len(clord_words) != 1:
+            raise TestbenchError(f"no single key word holds client order ID {message.clord}: "
+                                 f"{[hex(word) for word in self.words]}")
+        self.clord_word = clord_words[0]
+        tb.log.info("order %d/%d: key in bank %d bucket %d way %d (index %d), data slot %d, key words %s",
+                    message.session, message.clord, self.bank, self.bucket, self.way, self.index, self.slot,
+                    [hex(word) for word in self.words])
+
+    def tell(self, plan, message):
+        index, way, slot, key = self.index, self.way, self.slot, (message.session, message.clord)
+        plan.at(0, lambda board: board.model.place_key(index, way, *key))
+        plan.at(0, lambda board: board.model.order_slots.__setitem__(slot, key))
+
+
+async def enter_located(tb, backdoor, client, exchange, session, side):
+    """Enter and acknowledge one order with no other traffic, and find its key way and data slot."""
+    before = key_image(tb, backdoor)
+    message = client.send(client.new(session, 7, side, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(message)
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    place = KeyPlace(tb, backdoor, before, key_image(tb, backdoor), message)
+    return message, book, place
+
+
+async def read_poisoned(tb, checks, backdoor, client, plan, place, session, message, slot_readable):
+    """Plant an error in a key way, read it with a cancel of its order and return the log entries."""
+    word = place.clord_word if slot_readable else 1 - place.clord_word
+    planted = await plant(tb, backdoor, "order key way", key_ram(place.bank), place.bucket,
+                          2 * place.way + word, [3, 17])
+    plan.at(planted.cycle, lambda board: board.model.plant_key_error(place.index, place.way, slot_readable))
+    polling = cocotb.start_soon(poll_until(tb, reject_new_address(SEQUENCE_ACCOUNT), planted.cycle + 120))
+    since = tb.cycle
+    cancel = client.send(client.cancel(session, message.clord))
+    await polling
+    reason = (await wait_outcomes(tb, [cancel], since))[0]
+    frame = next(f for f in tb.epoch.orders if f.first >= planted.cycle and msg.decode(f.data).session == session)
+    set_at = first_set(reject_new_reads(tb, SEQUENCE_ACCOUNT, planted.cycle))
+    tb.log.info("cancel c0 %d gave %s; REJECT_NEW first read set in cycle %s (%s cycles after c0)",
+                frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
+    checks.expect(reason == msg.TABLE_ERROR,
+                  f"cancel reading the poisoned way gave {reason}, expected table error")
+    entries = await read_log(tb)
+    by_cancel = [entry for entry in entries
+                 if entry[:2] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY) and entry[4] == place.index
+                 and frame.first - 4 <= entry[5] <= frame.first + 44]
+    found = [entry[:5] for entry in entries]
+    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 entry {place.index} from the cancel")
+    return entries, by_cancel, set_at
+
+
+async def clear_way(tb, index, way):
+    await tb.set_window(index, way)
+    return await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+
+
 @cocotb.test()
 async def clear_way_under_traffic(dut):
     config = sequence_config()
@@ -1531,58 +1604,16 @@ async def clear_way_under_traffic(dut):
     requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
                               tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
 
-    # Enter the target order alone and find its key way and data slot
-    before = key_image(tb, backdoor)
-    target = client.send(client.new(session, 7, msg.BUY, 100, 20))
-    await tb.drain()
-    book = ExchangeOrder(target)
-    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
-    await tb.drain()
-    after = key_image(tb, backdoor)
-    ways = changed_ways(before, after)
-    assert len(ways) == 1, f"entering one order changed key ways {ways}"
-    bank, bucket, way = ways[0]
-    index = way_index(tb, bank, bucket)
-    slot = backdoor.find_order(session, target.clord, tb.num_orders)
-    words = [after[(bank, bucket, 2 * way + word)] for word in range(2)]
-    tb.log.info("order %d/%d: key in bank %d bucket %d way %d (index %d), data slot %d, key words %s",
-                session, target.clord, bank, bucket, way, index, slot, [hex(w) for w in words])
-    plan.at(0, lambda board: board.model.place_key(index, way, session, target.clord))
-    plan.at(0, lambda board: board.model.order_slots.__setitem__(slot, (session, target.clord)))
-    empty = [before[(bank, bucket, 2 * way + word)] for word in range(2)]
-    spare = next((w for w in range(msg.KEY_WAYS)
-                  if w != way and [after[(bank, bucket, 2 * w + word)] for word in range(2)] == empty), None)
+    # Enter the two target orders alone and find their key ways and data slots
+    target, book, place = await enter_located(tb, backdoor, client, exchange, session, msg.BUY)
+    second, second_book, second_place = await enter_located(tb, backdoor, client, exchange, sibling, msg.SELL)
+    place.tell(plan, target)
+    second_place.tell(plan, second)
 
-    # Plant the error in the word that holds the client order ID, so the slot number stays readable
-    clord_words = [word for word in range(2) if words[word] & DATA_MASK == target.clord]
-    if len(clord_words) != 1:
-        raise TestbenchError(f"no single key word holds client order ID {target.clord}: {[hex(w) for w in words]}")
+    # Poison the word that holds the client order ID, so the slot number stays readable
     background = Background(tb, client, requests)
     await tb.cycles(300)
-    planted = await plant(tb, backdoor, "order key way", key_ram(bank), bucket, 2 * way + clord_words[0], [3, 17])
-    plan.at(planted.cycle, lambda board: board.model.plant_key_error(index, way))
-
-    # Read the way with a cancel of the order, and watch the account go into reject-new
-    polling = cocotb.start_soon(poll_until(tb, reject_new_address(account), planted.cycle + 120))
-    since = tb.cycle
-    cancel = client.send(client.cancel(session, target.clord))
-    await polling
-    reason = (await wait_outcomes(tb, [cancel], since))[0]
-    frame = next(f for f in tb.epoch.orders if f.first >= planted.cycle and msg.decode(f.data).session == session)
-    reads = reject_new_reads(tb, account, planted.cycle)
-    set_at = first_set(reads)
-    tb.log.info("cancel c0 %d gave %s; REJECT_NEW first read set in cycle %s (%s cycles after c0)",
-                frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
-    checks.expect(reason == msg.TABLE_ERROR,
-                  f"cancel reading the poisoned way gave {reason}, expected table error")
-
-    # Check the log entry names the bank and bucket
-    entries = await read_log(tb)
-    found = [(cause, table, scope, owner, entry) for cause, table, scope, owner, entry, _ in entries]
-    by_cancel = [entry for entry in entries
-                 if entry[:2] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY) and entry[4] == index
-                 and frame.first - 4 <= entry[5] <= frame.first + 44]
-    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 entry {index} from the cancel")
+    entries, by_cancel, set_at = await read_poisoned(tb, checks, backdoor, client, plan, place, session, target, True)
 
     # The poisoned way's owner is unreadable, so either the cancel's account or the global scope may take it
     scope_global = bool(by_cancel) and by_cancel[0][2] == 1
@@ -1593,45 +1624,62 @@ async def clear_way_under_traffic(dut):
         checks.expect(set_at is not None, f"account {account} not in reject-new after the key error")
         checks.expect(not by_cancel or by_cancel[0][3] == account, f"log entry {by_cancel[:1]} names another account")
     walker = [entry for entry in entries if entry[2] and entry not in by_cancel]
-    for entry in walker:
-        plan.fault("order key found by the walker", None, entry[5] - 24, entry[5] + 16)
 
     # Clear the way under traffic, then an empty way and an index past the table
-    await tb.set_window(index, way)
-    status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
-    cleared = [backdoor.peek(key_ram(bank), bucket, 2 * way + word) for word in range(2)]
+    status = await clear_way(tb, place.index, place.way)
+    cleared = [backdoor.peek(key_ram(place.bank), place.bucket, 2 * place.way + word) for word in range(2)]
     tb.log.info("clear way %d/%d: status %d, way now %s (empty ways hold %s)",
-                index, way, status, [hex(w) for w in cleared], [hex(w) for w in empty])
+                place.index, place.way, status, [hex(w) for w in cleared], [hex(w) for w in place.empty])
     checks.expect(status == msg.STATUS_UNCORRECTABLE,
                   f"clear of the poisoned way returned status {status}, expected 4")
-    checks.expect(cleared == empty, "cleared way does not read as an empty way")
-    if spare is not None:
-        await tb.set_window(index, spare)
-        status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
-        tb.log.info("clear of empty way %d/%d: status %d", index, spare, status)
+    checks.expect(cleared == place.empty, "cleared way does not read as an empty way")
+    if place.spare is not None:
+        status = await clear_way(tb, place.index, place.spare)
+        tb.log.info("clear of empty way %d/%d: status %d", place.index, place.spare, status)
         checks.expect(status == msg.STATUS_OK, f"clear of an empty way returned status {status}")
     outside = msg.KEY_BANKS * tb.num_orders // 8
-    await tb.set_window(outside, 0)
-    status = await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+    status = await clear_way(tb, outside, 0)
     tb.log.info("clear of index %d: status %d", outside, status)
     checks.expect(status == msg.STATUS_BAD_INDEX,
                   f"clear of index {outside} returned status {status}, expected 2")
 
     # Fill the deleted order, which must find no order
-    fill = exchange.feedback(msg.FILL, book, price=100, quantity=5)
-    exchange.send(fill)
+    exchange.send(exchange.feedback(msg.FILL, book, price=100, quantity=5))
     await tb.cycles(120)
     entries = await read_log(tb)
     found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
     checks.expect((CAUSE_UNMATCHED, 0, account) in found,
                   f"fill of the deleted order logged {found}, expected unmatched")
+    walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
+
+    # Poison the slot number of the second way: clearing it loses the slot
+    entries, by_cancel, _ = await read_poisoned(tb, checks, backdoor, client, plan, second_place, sibling, second,
+                                               False)
+    walker += [entry for entry in entries if entry[2] and entry not in by_cancel]
+    status = await clear_way(tb, second_place.index, second_place.way)
+    tb.log.info("clear way %d/%d with its slot number unreadable: status %d",
+                second_place.index, second_place.way, status)
+    checks.expect(status == msg.STATUS_UNCORRECTABLE,
+                  f"clear of the way with an unreadable slot returned status {status}, expected 4")
+    exchange.send(exchange.feedback(msg.FILL, second_book, price=100, quantity=5))
+    await tb.cycles(120)
+    entries = await read_log(tb)
+    found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
+    checks.expect(any(cause == CAUSE_SLOT_LOST for cause, _, _ in found),
+                  f"log entries {found} after the clear, expected a free slot lost entry")
+    checks.expect((CAUSE_UNMATCHED, 0, account) in found,
+                  f"fill of the order in the lost slot logged {found}, expected unmatched")
+    walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
+    for entry in walker:
+        plan.fault("order key found by the walker", None, entry[5] - 24, entry[5] + 16)
 
     # Stop traffic, check the data slot and bring the account back
     await quiesce(tb, background, exchange)
-    status, words = await tb.table_read(msg.TBL_ORDER, slot)
-    tb.log.info("data slot %d after the clear: status %d, word 0 0x%08x", slot, status, words[0] if words else 0)
+    status, words = await tb.table_read(msg.TBL_ORDER, place.slot)
+    tb.log.info("data slot %d after the clear: status %d, word 0 0x%08x",
+                place.slot, status, words[0] if words else 0)
     checks.expect(status == msg.STATUS_OK and not words[0] >> 16 & 1,
-                  f"data slot {slot} read status {status}, or still valid after the clear")
+                  f"data slot {place.slot} read status {status}, or still valid after the clear")
     await recover_command(tb, msg.RECOVER_ARM | account << 16)
     await restore_exposure(tb, account)
     refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
@@ -1642,32 +1690,34 @@ async def clear_way_under_traffic(dut):
         checks.expect(refused == 0, "global clear refused")
     await tb.cycles(40)
 
-    # Reuse the client order ID under traffic and find where its key went
+    # Reuse both client order IDs under traffic and find where their keys went
     background = Background(tb, client, requests)
     before = key_image(tb, backdoor)
     since = tb.cycle
-    reuse = client.send(client.new(session, 7, msg.SELL, 120, 10, clord=target.clord))
-    result = (await wait_outcomes(tb, [reuse], since))[0]
-    tb.log.info("new order reusing ID %d gave %s", target.clord, result)
-    checks.expect(result == "forward", f"new order reusing the deleted order's ID gave {result}")
+    reuses = [client.send(client.new(session, 7, msg.SELL, 120, 10, clord=target.clord)),
+              client.send(client.new(sibling, 7, msg.BUY, 110, 10, clord=second.clord))]
+    results = await wait_outcomes(tb, reuses, since)
+    tb.log.info("new orders reusing IDs %d and %d gave %s", target.clord, second.clord, results)
+    checks.expect(results == ["forward", "forward"], f"new orders reusing the deleted orders' IDs gave {results}")
     await quiesce(tb, background, exchange)
-    landed = [place for place in changed_ways(before, key_image(tb, backdoor))
-              if backdoor.peek(key_ram(place[0]), place[1], 2 * place[2]) & DATA_MASK == target.clord
-              or backdoor.peek(key_ram(place[0]), place[1], 2 * place[2] + 1) & DATA_MASK == target.clord]
-    tb.log.info("the reused ID took key ways %s", landed)
-    reslot = backdoor.find_order(session, target.clord, tb.num_orders)
-    moved = tb.cycle
+    tb.log.info("the reused IDs took key ways %s", changed_ways(before, key_image(tb, backdoor)))
+    moved = {}
+    for message, old in ((reuses[0], place.slot), (reuses[1], second_place.slot)):
+        if outcome_since(tb, message, since) == "forward":
+            moved[backdoor.find_order(message.session, message.clord, tb.num_orders)] = (message.session,
+                                                                                          message.clord)
 
     def relocate(board):
-        board.model.order_slots.pop(slot, None)
-        board.model.order_slots[reslot] = (session, target.clord)
+        board.model.order_slots = dict(moved)
 
-    plan.at(moved, relocate)
-    exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(reuse), kind=msg.KIND_NEW))
+    plan.at(tb.cycle, relocate)
+    for message in reuses:
+        exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(message), kind=msg.KIND_NEW))
     await tb.drain()
-    await tb.table_read(msg.TBL_ORDER, reslot)
-    plan.allow("CNT_ECC_DOUBLE", 4)
-    plan.allow("CNT_FAULTS", 4)
-    plan.allow("ERRLOG_STATUS", 4)
+    for slot in moved:
+        await tb.table_read(msg.TBL_ORDER, slot)
+    plan.allow("CNT_ECC_DOUBLE", 8)
+    plan.allow("CNT_FAULTS", 8)
+    plan.allow("ERRLOG_STATUS", 8)
     await tb.read_state(config)
     checks.finish(plan)
