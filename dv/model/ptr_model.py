@@ -365,6 +365,9 @@ class PtrModel:
         if as_read is None:
             return numbers.get(session, 1), False
         self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
+        if table != TBL_FEEDBACK_SEQ:
+            # Only the faults of one feedback frame may share a log entry
+            self.frame_faults = 0
         owner = account if account is not None and account < self.num_sessions else None
         self.raise_fault(f"uncorrectable {SEQUENCE_NAMES[table]} entry of session {session}", owner,
                          earliest, latest)
@@ -605,6 +608,7 @@ class PtrModel:
         if self.key_error_of(message.session, message.clord) is not None:
             # The key lookup reads the poisoned way, so nothing else can be decided
             self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
+            self.frame_faults = 0
             owner = account if account < self.num_sessions and not self.key_error_global else None
             self.raise_fault(f"uncorrectable order key of {message.session}/{message.clord}", owner,
                              c0 - 1, c0 + 28)

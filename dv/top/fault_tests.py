@@ -1439,9 +1439,28 @@ async def seq_error_scrub(dut):
     for table, session in quiet.items():
         plants[table] = await plant_sequence(tb, backdoor, plan, table, session, 1)
 
-    # Wait for the scrubber to rewrite each entry with its data as read
+    # Wait for the scrubber to rewrite each entry with its data as read, polling STATUS meanwhile
     limit = 3 * 64 * tb.num_sessions + 1000
+    first_plant = min(planted.cycle for planted, _ in plants.values())
+    watching = {"running": True}
+
+    async def watch_status():
+        while watching["running"]:
+            await tb.read(msg.REG_STATUS)
+
+    polling = cocotb.start_soon(watch_status())
     fixes = await scrub_rewrites(tb, backdoor, [planted for planted, _ in plants.values()], limit)
+    await tb.cycles(24)
+    watching["running"] = False
+    await polling
+    status_reads = [(r.cycle, r.data >> 3 & 1) for r in tb.epoch.apb
+                    if not r.write and r.addr == msg.REG_STATUS and r.cycle >= first_plant]
+    set_at = first_set(status_reads)
+    first_fix = min((fix for fix in fixes if fix is not None), default=None)
+    tb.log.info("global reject-new first read set in cycle %s; first rewrite in cycle %s", set_at, first_fix)
+    if first_fix is not None:
+        checks.expect(set_at is not None and set_at <= first_fix + 18,
+                      f"global reject-new read set in cycle {set_at}, first rewrite in cycle {first_fix}")
     for (table, (planted, _)), fix in zip(plants.items(), fixes):
         if not checks.expect(fix is not None, f"table {table} entry {quiet[table]} not rewritten in {limit} cycles"):
             fix = tb.cycle
