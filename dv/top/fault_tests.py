@@ -1161,8 +1161,9 @@ SEQUENCE_RAMS = {
     msg.TBL_CLIENT_SEQ: egress_seq_ram(1),
 }
 
-# Two check bits keep the data as read equal to the number stored; the
-# outbound tables also get one data bit, so a stamp shows the number as read
+# Flip two check bits where the number must read back unchanged. The
+# outbound tables get a data bit instead of one of them, so that a stamp
+# shows the number as read.
 SEQUENCE_FLIPS = {
     msg.TBL_INBOUND_SEQ: [33, 36],
     msg.TBL_FEEDBACK_SEQ: [32, 37],
@@ -1361,9 +1362,13 @@ async def sequence_error(dut, table, seed):
         checks.expect(result == wanted, f"reading message gave {result}, expected {wanted}")
     if table in (msg.TBL_EXCHANGE_SEQ, msg.TBL_CLIENT_SEQ):
         stream = "m_exch" if table == msg.TBL_EXCHANGE_SEQ else "m_client"
-        stamped = [msg.decode(f.data).seq for f in tb.epoch.outputs[stream]
+        stamped = [(f.first, msg.decode(f.data).seq) for f in tb.epoch.outputs[stream]
                    if f.first > planted.cycle and msg.decode(f.data).session == session]
-        tb.log.info("%s numbers of session %d after the error: %s", stream, session, stamped)
+        left = stamped[0][0] if stamped else None
+        stamped = [number for _, number in stamped]
+        tb.log.info("%s numbers of session %d after the error: %s; first beat in cycle %s, "
+                    "REJECT_NEW first read set %s cycles after it", stream, session, stamped, left,
+                    None if set_at is None or left is None else set_at - left)
         checks.expect(stamped[:1] == [as_read],
                       f"{stream} stamped {stamped[:1]}, expected the number as read {as_read}")
 
