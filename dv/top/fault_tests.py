@@ -1238,6 +1238,22 @@ class Checks:
             raise AssertionError(f"{len(self.failed)} checks failed, first: {self.failed[0]}")
 
 
+async def first_beat(tb, stream, session, limit=400):
+    """Return once the first beat of a frame of the session has been taken on an input stream.
+
+    Errors are planted in that cycle, so that a scrubber pass is unlikely to
+    find them before the frame reads its entry.
+    """
+    start = tb.cycle
+    while True:
+        frame = tb.partial.get(stream)
+        if frame is not None and len(frame.beats) == 1 and frame.beats[0][0] >> 32 & 0xFFFF == session:
+            return frame.beats[0][3]
+        if tb.cycle - start > limit:
+            raise TestbenchError(f"no {stream} frame of session {session} within {limit} cycles")
+        await tb.cycle_event.wait()
+
+
 def first_set(reads):
     return next((cycle for cycle, bit in reads if bit), None)
 
@@ -1318,16 +1334,14 @@ async def sequence_error(dut, table, seed):
     background = Background(tb, client, requests)
     await tb.cycles(300)
 
-    # Plant the error and send the message that reads the entry
+    # Send the message that reads the entry and plant the error as its first beat arrives
     if table == msg.TBL_INBOUND_SEQ:
         expected = client.next_seq(session)
     elif table == msg.TBL_FEEDBACK_SEQ:
         expected = exchange.seq.get(session, 1)
     else:
         expected = outbound_count(tb, table, session) + 1
-    planted, as_read = await plant_sequence(tb, backdoor, plan, table, session, expected)
     since = tb.cycle
-    polling = cocotb.start_soon(poll_until(tb, reject_new_address(account), planted.cycle + 120))
     if table == msg.TBL_FEEDBACK_SEQ:
         reader = exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW)
         exchange.send(reader)
@@ -1336,11 +1350,13 @@ async def sequence_error(dut, table, seed):
         reader = client.send(client.new(session, 7, msg.BUY, 9000, 5))
     else:
         reader = client.send(client.new(session, 7, msg.BUY, 100, 5), advance=table != msg.TBL_INBOUND_SEQ)
-    await polling
+    await first_beat(tb, "s_fb" if table == msg.TBL_FEEDBACK_SEQ else "s_ord", session)
+    planted, as_read = await plant_sequence(tb, backdoor, plan, table, session, expected)
+    await poll_until(tb, reject_new_address(account), planted.cycle + 120)
 
     # Find the reading frame and when the account went into reject-new
     frames = tb.epoch.feedback if table == msg.TBL_FEEDBACK_SEQ else tb.epoch.orders
-    frame = next(f for f in frames if f.first >= planted.cycle and msg.decode(f.data).session == session)
+    frame = next(f for f in frames if f.first >= since and msg.decode(f.data).session == session)
     start = frame.last if table == msg.TBL_FEEDBACK_SEQ else frame.first
     reads = reject_new_reads(tb, account, planted.cycle)
     set_at = first_set(reads)
@@ -1587,15 +1603,15 @@ async def enter_located(tb, backdoor, client, exchange, session, side):
 async def read_poisoned(tb, checks, backdoor, client, plan, place, session, message, slot_readable):
     """Plant an error in a key way, read it with a cancel of its order and return the log entries."""
     word = place.clord_word if slot_readable else 1 - place.clord_word
+    since = tb.cycle
+    cancel = client.send(client.cancel(session, message.clord))
+    await first_beat(tb, "s_ord", session)
     planted = await plant(tb, backdoor, "order key way", key_ram(place.bank), place.bucket,
                           2 * place.way + word, [3, 17])
     plan.at(planted.cycle, lambda board: board.model.plant_key_error(place.index, place.way, slot_readable))
-    polling = cocotb.start_soon(poll_until(tb, reject_new_address(SEQUENCE_ACCOUNT), planted.cycle + 120))
-    since = tb.cycle
-    cancel = client.send(client.cancel(session, message.clord))
-    await polling
+    await poll_until(tb, reject_new_address(SEQUENCE_ACCOUNT), planted.cycle + 120)
     reason = (await wait_outcomes(tb, [cancel], since))[0]
-    frame = next(f for f in tb.epoch.orders if f.first >= planted.cycle and msg.decode(f.data).session == session)
+    frame = next(f for f in tb.epoch.orders if f.first >= since and msg.decode(f.data).session == session)
     set_at = first_set(reject_new_reads(tb, SEQUENCE_ACCOUNT, planted.cycle))
     tb.log.info("cancel c0 %d gave %s; REJECT_NEW first read set in cycle %s (%s cycles after c0)",
                 frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
