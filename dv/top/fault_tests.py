@@ -1416,6 +1416,7 @@ async def sequence_error(dut, table, seed):
     checks.expect(refused == 0, f"clear of account {account} refused after the rewrite and restore")
     await tb.cycles(40)
     await check_orders(tb, checks, client, (session, sibling), "forward", "after the recovery")
+    await tb.drain()
     await tb.read_state(config)
     checks.finish(plan)
 
