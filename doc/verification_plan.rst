@@ -151,9 +151,8 @@ and logs that it did. This happens for these cases:
   one reading is used throughout;
 * a position entry whose quantities are all zero, which may read as not found
   or as an entry of zeros;
-* the scope of an order-key error found by a message, which may be the
-  message's account or, because the way's own key is unreadable, the global
-  scope. The test reads the log entry and follows the scope it names.
+* table error for any request while an order-key way holds an uncorrectable
+  error, because the model does not know which bucket a key maps to.
 
 The ``m_exch`` and ``m_client`` sequence numbers are stamped in the order the
 frames are seen on each stream, because generated cancels may fall between
@@ -488,12 +487,15 @@ way.
        global clear lets the traffic through again
    * - ``clear_way_under_traffic[min]``
      - Double-bit error in the client order ID word of an occupied key way
-       under traffic. A cancel of the order gets table error and logs table
-       11 with the bank and bucket. Clear way returns 4 and leaves the way
-       empty, an empty way returns 0 and an index past the table 2. A fill
-       of the deleted order is unmatched, its data slot reads as not valid,
-       its open exposure stays, and after recovery a new order of the same
-       session takes its client order ID again
+       under traffic. A cancel of the order gets table error, the global
+       scope goes into reject-new and the log names table 11 with the bank
+       and bucket. Clear way returns 4 and leaves the way empty, an empty
+       way returns 0, and an index past the table or a way above 3 returns
+       2. A fill of the deleted order is unmatched, its data slot reads as
+       not valid and its open exposure stays. A second way, with its slot
+       number word poisoned, clears with a free slot lost entry and leaves
+       its order in the data slot. After recovery, new orders of both
+       sessions take the two client order IDs again
 
 Not yet covered
 ---------------

@@ -291,7 +291,7 @@ class PtrModel:
         self.key_errors = {}
         self.key_ways = {}
         self.order_slots = {}
-        self.key_error_global = False
+        self.lost_orders = {}
 
         self.global_kill = Timeline(0)
         self.session_kill = {}
@@ -606,11 +606,10 @@ class PtrModel:
             applies[TABLE_FULL] = {full}
 
         if self.key_error_of(message.session, message.clord) is not None:
-            # The key lookup reads the poisoned way, so nothing else can be decided
+            # A way names no account, so its error takes the global scope
             self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
             self.frame_faults = 0
-            owner = account if account < self.num_sessions and not self.key_error_global else None
-            self.raise_fault(f"uncorrectable order key of {message.session}/{message.clord}", owner,
+            self.raise_fault(f"uncorrectable order key of {message.session}/{message.clord}", None,
                              c0 - 1, c0 + 28)
             return [TABLE_ERROR]
 
@@ -623,6 +622,8 @@ class PtrModel:
                 break
         else:
             reasons.append(None)
+        if self.key_errors and TABLE_ERROR not in reasons:
+            reasons.insert(0, TABLE_ERROR)
         return reasons
 
     def commit(self, message, c0, bank):
@@ -825,9 +826,13 @@ class PtrModel:
         if order is not None:
             del self.orders[key]
             if error is not None and not error["slot_readable"]:
+                # The data slot keeps the order, out of reach of its key
                 self.lost_slots += 1
                 self.log_fault()
-                self.order_slots = {slot: held for slot, held in self.order_slots.items() if held != key}
+                for slot, held in list(self.order_slots.items()):
+                    if held == key:
+                        self.lost_orders[slot] = copy.deepcopy(order)
+                        del self.order_slots[slot]
                 self.note(f"clear way {index}/{way}: slot of order {key[0]}/{key[1]} lost")
             else:
                 self.note(f"clear way {index}/{way} deletes order {key[0]}/{key[1]}")
@@ -844,7 +849,7 @@ class PtrModel:
     def order_words(self, slot):
         """Words and masks of an order data slot whose order the testbench located."""
         key = self.order_slots.get(slot)
-        order = self.orders.get(key) if key is not None else None
+        order = self.orders.get(key) if key is not None else self.lost_orders.get(slot)
         if order is None:
             return [0] * 8, [1 << 16] + [0] * 7
         head = order.session | 1 << 16 | int(order.closed) << 17 | order.pending << 18 | order.side << 20
@@ -937,8 +942,12 @@ class PtrModel:
                 return STATUS_BAD_COMMAND, None
             if not self.table_index_ok(table, index, key):
                 return STATUS_BAD_INDEX, None
+            if (table, index) in self.sequence_errors:
+                # A host read has no owner for the error, like the scrubber
+                self.scrub_sequence_error(table, index, cycle - 1, cycle + 64)
+                return STATUS_UNCORRECTABLE, [self.next_number(self.sequence_table(table), index)] + [0] * 7
             if table == TBL_ORDER:
-                if index in self.order_slots:
+                if index in self.order_slots or index in self.lost_orders:
                     return STATUS_OK, self.order_words(index)[0]
                 self.note(f"order table slot {index} read at cycle {cycle} is not predicted (free-list slots)")
             return self.entry_words(table, index, key, bank)
@@ -991,9 +1000,9 @@ class PtrModel:
         if op == OP_CLEAR_WAY:
             if table != TBL_ORDER_KEY:
                 return STATUS_BAD_COMMAND, None
-            if index >= KEY_BANKS * self.num_orders // 8:
+            if index >= KEY_BANKS * self.num_orders // 8 or key >= KEY_WAYS:
                 return STATUS_BAD_INDEX, None
-            return self.clear_way(index, key % KEY_WAYS), None
+            return self.clear_way(index, key), None
         return STATUS_BAD_COMMAND, None
 
     # Recovery and mass cancel

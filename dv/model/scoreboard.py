@@ -433,7 +433,11 @@ class Scoreboard:
 
         # Compare with both readings of the header bytes
         table = msg.TBL_EXCHANGE_SEQ if stream == "m_exch" else msg.TBL_CLIENT_SEQ
-        account = model.reference.active().session(message.session).account
+        # A generated cancel reads no session entry and takes its order's account
+        if order is not None:
+            account = order.account
+        else:
+            account = model.reference.active().session(message.session).account
         seq = model.stamp(table, message.session, account, frame.first - 24, frame.first + 16)
         if stream == "m_exch":
             candidates = {style: msg.generated_cancel_bytes(*names, seq, header)

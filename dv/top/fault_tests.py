@@ -1612,21 +1612,25 @@ async def read_poisoned(tb, checks, backdoor, client, plan, place, session, mess
     planted = await plant(tb, backdoor, "order key way", key_ram(place.bank), place.bucket,
                           2 * place.way + word, [3, 17])
     plan.at(planted.cycle, lambda board: board.model.plant_key_error(place.index, place.way, slot_readable))
-    await poll_until(tb, reject_new_address(SEQUENCE_ACCOUNT), planted.cycle + 120)
+    await poll_until(tb, msg.REG_STATUS, planted.cycle + 120)
     reason = (await wait_outcomes(tb, [cancel], since))[0]
     frame = next(f for f in tb.epoch.orders if f.first >= since and msg.decode(f.data).session == session)
-    set_at = first_set(reject_new_reads(tb, SEQUENCE_ACCOUNT, planted.cycle))
-    tb.log.info("cancel c0 %d gave %s; REJECT_NEW first read set in cycle %s (%s cycles after c0)",
+    status_reads = [(r.cycle, r.data >> 3 & 1) for r in tb.epoch.apb
+                    if not r.write and r.addr == msg.REG_STATUS and r.cycle >= planted.cycle]
+    set_at = first_set(status_reads)
+    tb.log.info("cancel c0 %d gave %s; global reject-new first read set in cycle %s (%s cycles after c0)",
                 frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
     checks.expect(reason == msg.TABLE_ERROR,
                   f"cancel reading the poisoned way gave {reason}, expected table error")
+    checks.expect(set_at is not None, "global reject-new not set after the key error")
     entries = await read_log(tb)
     by_cancel = [entry for entry in entries
-                 if entry[:2] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY) and entry[4] == place.index
+                 if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == place.index
                  and frame.first - 4 <= entry[5] <= frame.first + 44]
     found = [entry[:5] for entry in entries]
-    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 entry {place.index} from the cancel")
-    return entries, by_cancel, set_at
+    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 global 1 entry {place.index} "
+                  "from the cancel")
+    return entries, by_cancel
 
 
 async def clear_way(tb, index, way):
@@ -1656,16 +1660,7 @@ async def clear_way_under_traffic(dut):
     # Poison the word that holds the client order ID, so the slot number stays readable
     background = Background(tb, client, requests)
     await tb.cycles(300)
-    entries, by_cancel, set_at = await read_poisoned(tb, checks, backdoor, client, plan, place, session, target, True)
-
-    # The poisoned way's owner is unreadable, so either the cancel's account or the global scope may take it
-    scope_global = bool(by_cancel) and by_cancel[0][2] == 1
-    if scope_global:
-        plan.at(0, lambda board: setattr(board.model, "key_error_global", True))
-        tb.log.info("the key error found by the cancel put the global scope into reject-new")
-    else:
-        checks.expect(set_at is not None, f"account {account} not in reject-new after the key error")
-        checks.expect(not by_cancel or by_cancel[0][3] == account, f"log entry {by_cancel[:1]} names another account")
+    entries, by_cancel = await read_poisoned(tb, checks, backdoor, client, plan, place, session, target, True)
     walker = [entry for entry in entries if entry[2] and entry not in by_cancel]
 
     # Clear the way under traffic, then an empty way and an index past the table
@@ -1681,10 +1676,11 @@ async def clear_way_under_traffic(dut):
         tb.log.info("clear of empty way %d/%d: status %d", place.index, place.spare, status)
         checks.expect(status == msg.STATUS_OK, f"clear of an empty way returned status {status}")
     outside = msg.KEY_BANKS * tb.num_orders // 8
-    status = await clear_way(tb, outside, 0)
-    tb.log.info("clear of index %d: status %d", outside, status)
-    checks.expect(status == msg.STATUS_BAD_INDEX,
-                  f"clear of index {outside} returned status {status}, expected 2")
+    for index, way in ((outside, 0), (place.index, msg.KEY_WAYS)):
+        status = await clear_way(tb, index, way)
+        tb.log.info("clear of index %d way %d: status %d", index, way, status)
+        checks.expect(status == msg.STATUS_BAD_INDEX,
+                      f"clear of index {index} way {way} returned status {status}, expected 2")
 
     # Fill the deleted order, which must find no order
     exchange.send(exchange.feedback(msg.FILL, book, price=100, quantity=5))
@@ -1696,8 +1692,8 @@ async def clear_way_under_traffic(dut):
     walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
 
     # Poison the slot number of the second way: clearing it loses the slot
-    entries, by_cancel, _ = await read_poisoned(tb, checks, backdoor, client, plan, second_place, sibling, second,
-                                               False)
+    entries, by_cancel = await read_poisoned(tb, checks, backdoor, client, plan, second_place, sibling, second,
+                                             False)
     walker += [entry for entry in entries if entry[2] and entry not in by_cancel]
     status = await clear_way(tb, second_place.index, second_place.way)
     tb.log.info("clear way %d/%d with its slot number unreadable: status %d",
@@ -1708,8 +1704,9 @@ async def clear_way_under_traffic(dut):
     await tb.cycles(120)
     entries = await read_log(tb)
     found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
-    checks.expect(any(cause == CAUSE_SLOT_LOST for cause, _, _ in found),
-                  f"log entries {found} after the clear, expected a free slot lost entry")
+    lost = [entry[:5] for entry in entries if entry[0] == CAUSE_SLOT_LOST]
+    checks.expect([(entry[1], entry[4]) for entry in lost] == [(msg.TBL_ORDER_KEY, second_place.index)],
+                  f"free slot lost entries {lost}, expected one with table 11 entry {second_place.index}")
     checks.expect((CAUSE_UNMATCHED, 0, account) in found,
                   f"fill of the order in the lost slot logged {found}, expected unmatched")
     walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
@@ -1727,10 +1724,9 @@ async def clear_way_under_traffic(dut):
     await restore_exposure(tb, account)
     refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
     checks.expect(refused == 0, f"clear of account {account} refused after the restore")
-    if walker or scope_global:
-        await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
-        refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
-        checks.expect(refused == 0, "global clear refused")
+    await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+    checks.expect(refused == 0, "global clear refused")
     await tb.cycles(40)
 
     # Reuse both client order IDs under traffic and find where their keys went
@@ -1757,7 +1753,7 @@ async def clear_way_under_traffic(dut):
     for message in reuses:
         exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(message), kind=msg.KIND_NEW))
     await tb.drain()
-    for slot in moved:
+    for slot in list(moved) + [second_place.slot]:
         await tb.table_read(msg.TBL_ORDER, slot)
     plan.allow("CNT_ECC_DOUBLE", 8)
     plan.allow("CNT_FAULTS", 8)
