@@ -79,6 +79,7 @@ class Backdoor:
 
     def __init__(self, dut):
         self.dut = dut
+        self.column_counts = {}
 
     def ram(self, path):
         handle = self.dut
@@ -108,12 +109,16 @@ class Backdoor:
             raise TestbenchError(f"backdoor: {path} keeps its words in flops that are not visible") from error
 
     def columns(self, path):
+        # Keep the count, because every failed probe logs a simulator warning
+        if path in self.column_counts:
+            return self.column_counts[path]
         ram = self.ram(path)
         count = 0
         while True:
             try:
                 ram.g_macro.g_row[0].g_col[count].u_macro
             except (AttributeError, IndexError):
+                self.column_counts[path] = count
                 return count
             count += 1
 
