@@ -146,9 +146,11 @@ class Backdoor:
         handle.value = word ^ mask
         return word >> shift & CODE_MASK
 
-    def find_order(self, session, clord, slots):
+    def find_order(self, session, clord, slots, skip=()):
         """Data slot of an open order, found by its session and client order ID words."""
         for slot in range(slots):
+            if slot in skip:
+                continue
             head = self.peek(ORDER_DATA_RAM, slot, ORDER_SESSION_WORD) & DATA_MASK
             if head & 0x1FFFF != (1 << 16 | session):
                 continue
@@ -1744,12 +1746,14 @@ async def clear_way_under_traffic(dut):
     tb.log.info("new orders reusing IDs %d and %d gave %s", target.clord, second.clord, results)
     checks.expect(results == ["forward", "forward"], f"new orders reusing the deleted orders' IDs gave {results}")
     await quiesce(tb, background, exchange)
-    tb.log.info("the reused IDs took key ways %s", changed_ways(before, key_image(tb, backdoor)))
+    tb.log.info("key ways changed while the IDs were reused: %s", changed_ways(before, key_image(tb, backdoor)))
+
+    # Find the new orders' data slots; the lost slot still holds the old order of the second ID
     moved = {}
-    for message, old in ((reuses[0], place.slot), (reuses[1], second_place.slot)):
+    for message in reuses:
         if outcome_since(tb, message, since) == "forward":
-            moved[backdoor.find_order(message.session, message.clord, tb.num_orders)] = (message.session,
-                                                                                          message.clord)
+            slot = backdoor.find_order(message.session, message.clord, tb.num_orders, skip=(second_place.slot,))
+            moved[slot] = (message.session, message.clord)
 
     def relocate(board):
         board.model.order_slots = dict(moved)
