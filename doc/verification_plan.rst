@@ -510,9 +510,11 @@ The following are not exercised by any top-level test:
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
   predict, except the slots that ``clear_way_under_traffic`` locates;
-* clearing a way whose slot number is unreadable (a lost slot), and the
-  same for a way that a message reads between the command and its busy bit
-  clearing;
+* a clear way racing an order or feedback on the same bucket, between the
+  ``TBL_CMD`` write and the busy bit clearing (the ord unit tests cover it);
+* an uncorrectable session entry or an account field at or above
+  ``NUM_SESSIONS`` when a sequence entry error is found, which takes the
+  global scope;
 * ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
   done interrupt;
 * session reset and host writes to live tables while traffic is in flight
