@@ -351,7 +351,7 @@ class PtrModel:
         }[table]
 
     def plant_sequence_error(self, table, session, as_read):
-        """Mark a sequence entry uncorrectable; as_read is the number a reader will get from it."""
+        """Mark a sequence entry uncorrectable, with the number that a reader will take from it."""
         self.sequence_errors[(table, session)] = as_read & MASK32
 
     def read_sequence(self, table, session, account, earliest, latest):
@@ -819,7 +819,7 @@ class PtrModel:
         self.key_errors[(index, way)] = {"slot_readable": slot_readable}
 
     def clear_way(self, index, way):
-        """Write a key way empty; delete its order without releasing its exposure."""
+        """Write a key way empty and delete its order, whose exposure stays reserved."""
         error = self.key_errors.pop((index, way), None)
         key = self.key_ways.pop((index, way), None)
         order = self.orders.get(key) if key is not None else None

@@ -1331,7 +1331,7 @@ async def sequence_error(dut, table, seed):
     requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
                               tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
 
-    # Rest one order on the faulted session; the feedback case leaves it unacknowledged
+    # Rest one order on the faulted session, left unacknowledged in the feedback case
     resting = client.send(client.new(session, 7, msg.BUY, 100, 20))
     await tb.drain()
     book = ExchangeOrder(resting)
@@ -1698,7 +1698,7 @@ async def clear_way_under_traffic(dut):
                   f"fill of the deleted order logged {found}, expected unmatched")
     walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
 
-    # Poison the slot number of the second way: clearing it loses the slot
+    # Poison the slot number word of the second way, so that its clear loses the slot
     entries, by_cancel = await read_poisoned(tb, checks, backdoor, client, plan, second_place, sibling, second,
                                              False)
     walker += [entry for entry in entries if entry[2] and entry not in by_cancel]
@@ -1748,7 +1748,7 @@ async def clear_way_under_traffic(dut):
     await quiesce(tb, background, exchange)
     tb.log.info("key ways changed while the IDs were reused: %s", changed_ways(before, key_image(tb, backdoor)))
 
-    # Find the new orders' data slots; the lost slot still holds the old order of the second ID
+    # Find the new orders' data slots, passing over the lost slot that still holds the old order
     moved = {}
     for message in reuses:
         if outcome_since(tb, message, since) == "forward":
