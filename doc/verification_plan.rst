@@ -515,6 +515,9 @@ The following are not exercised by any top-level test:
 * an uncorrectable session entry or an account field at or above
   ``NUM_SESSIONS`` when a sequence entry error is found, which takes the
   global scope;
+* a sequence entry error read by a generated cancel. Under traffic the walker
+  can take thousands of cycles to send the first cancel, so the scrubber
+  would find a planted error first;
 * ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
   done interrupt;
 * session reset and host writes to live tables while traffic is in flight
