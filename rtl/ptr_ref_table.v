@@ -75,10 +75,13 @@ module ptr_ref_table #(
   localparam IS_ACCOUNT = (TABLE == `PTR_TBL_ACCOUNT);
   localparam [`PTR_TBL_W-1:0] TABLE_CODE = TABLE;
 
-  // Flipping two check bits gives an even syndrome, which every later read
-  // decodes as a double-bit error. A copy writes it to keep a poisoned word
-  // poisoned in the other bank.
+  // An uncorrectable word that has been reported is rewritten as the marker,
+  // the encoded MARKER_DATA with two check bits flipped. Every read decodes it
+  // as a double-bit error, and maintenance reads do not report it again. The
+  // data is an unlikely table value, so a new double-bit error almost never
+  // turns a stored word into the marker.
   localparam [CHECK_W-1:0] POISON = 7'b0000011;
+  localparam [WORD_W-1:0] MARKER_DATA = 32'h6C3A_95E1;
 
   // Maintenance operations
   localparam [2:0] OP_SCRUB = 3'd0;
@@ -86,6 +89,7 @@ module ptr_ref_table #(
   localparam [2:0] OP_HOST_READ = 3'd2;
   localparam [2:0] OP_HOST_WRITE = 3'd3;
   localparam [2:0] OP_COPY = 3'd4;
+  localparam [2:0] OP_COPY_REPAIR = 3'd5;
 
   // Write kinds
   localparam [1:0] KIND_SCRUB = 2'd0;
@@ -96,12 +100,17 @@ module ptr_ref_table #(
   localparam SCRUB_TIMER_W = 2;
   localparam [1:0] SCRUB_CREDIT_MAX = 2'd2;
 
+  // Copy repairs, one slot held for every copy read in flight
+  localparam COPY_REPAIR_DEPTH = 4;
+  localparam COPY_REPAIR_LEVEL_W = 3;
+
   // Candidates in priority order
-  localparam CANDIDATES = 4;
+  localparam CANDIDATES = 5;
   localparam C_REPAIR = 0;
-  localparam C_HOST = 1;
-  localparam C_SCRUB = 2;
-  localparam C_COPY = 3;
+  localparam C_COPY_REPAIR = 1;
+  localparam C_HOST = 2;
+  localparam C_SCRUB = 3;
+  localparam C_COPY = 4;
 
   // Init sweep
   reg init_done_reg;
@@ -156,6 +165,7 @@ module ptr_ref_table #(
   reg [DATA_W-1:0] check_data_reg;
   reg [WORDS-1:0] check_word_single_reg;
   reg [WORDS-1:0] check_word_double_reg;
+  reg [WORDS-1:0] check_word_marker_reg;
 
   // Write queue, oldest first
   reg [QUEUE_COUNT_W-1:0] queue_count_reg;
@@ -187,6 +197,9 @@ module ptr_ref_table #(
   wire [DATA_W-1:0] check_decoded;
   wire [WORDS-1:0] check_word_single;
   wire [WORDS-1:0] check_word_double;
+  wire [WORDS-1:0] check_word_marker;
+  wire [CODE_W-1:0] marker_clean;
+  wire [CODE_W-1:0] marker_code;
 
   // Issue
   reg [CANDIDATES-1:0] candidate_valid;
@@ -210,7 +223,10 @@ module ptr_ref_table #(
   // Check stage results
   wire check_reads;
   wire check_zero;
-  wire check_scrub_like;
+  wire [WORDS-1:0] check_fresh_words;
+  wire check_fresh;
+  wire check_rewrite;
+  wire check_write_op;
   wire push;
   wire [1:0] push_kind;
   wire [DATA_W-1:0] push_source;
@@ -249,8 +265,17 @@ module ptr_ref_table #(
   wire [FAULT_LEVEL_W-1:0] lookup_fault_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire repair_request;
-  wire copy_repair;
   wire repair_take;
+
+  // Copy repairs
+  wire copy_repair;
+  wire copy_repair_push_ready;
+  wire copy_repair_valid;
+  wire copy_repair_bank;
+  wire [INDEX_W-1:0] copy_repair_index;
+  wire [COPY_REPAIR_LEVEL_W-1:0] copy_repair_level;
+  wire [COPY_REPAIR_LEVEL_W-1:0] copy_repair_claim;
+  wire copy_repair_room;
 
   // Sweep every row of both banks in parallel
   assign init_active = !init_done_reg;
@@ -366,6 +391,14 @@ module ptr_ref_table #(
     lookup_word_double_reg <= lookup_word_double;
   end
 
+  // Build the marker
+  ptr_secded_enc u_marker_enc (
+      .data(MARKER_DATA),
+      .code(marker_clean)
+  );
+
+  assign marker_code = {marker_clean[CODE_W-1:WORD_W] ^ POISON, marker_clean[WORD_W-1:0]};
+
   // Decode both read paths, one word per decoder
   assign lookup_code = bank_rdata[lookup_read_bank_reg];
   assign check_code  = bank_rdata[read_bank_reg];
@@ -387,21 +420,21 @@ module ptr_ref_table #(
           .double_error(check_word_double[word])
       );
 
+      assign check_word_marker[word] = (check_code[word*CODE_W+:CODE_W] == marker_code);
+
       wire [WORD_W-1:0] encode_data;
       wire [CODE_W-1:0] encoded;
       wire poison;
 
       assign encode_data = check_zero ? {WORD_W{1'b0}} : push_source[word*WORD_W+:WORD_W];
-      assign poison = (check_op_reg == OP_COPY) && check_word_double_reg[word] && !check_zero;
+      assign poison = check_reads && check_word_double_reg[word] && !check_zero;
 
       ptr_secded_enc u_enc (
           .data(encode_data),
           .code(encoded)
       );
 
-      assign push_code[word*CODE_W+:CODE_W] = {
-        encoded[CODE_W-1:WORD_W] ^ (poison ? POISON : {CHECK_W{1'b0}}), encoded[WORD_W-1:0]
-      };
+      assign push_code[word*CODE_W+:CODE_W] = poison ? marker_code : encoded;
     end
   endgenerate
 
@@ -433,17 +466,15 @@ module ptr_ref_table #(
       .level(lookup_fault_level)
   );
 
-  // Hold one repair request, from a lookup or else from a copy. A request
-  // that finds the register full is dropped and left to the scrubber.
-  assign copy_repair = check_valid_reg && (check_op_reg == OP_COPY) &&
-      (check_single || (IS_INSTRUMENT && check_double));
+  // Hold one lookup repair. A request that finds the register full is
+  // dropped and left to the scrubber.
   assign repair_take = issue[C_REPAIR] || !repair_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       repair_valid_reg <= 1'b0;
     end else if (repair_take) begin
-      repair_valid_reg <= repair_request || copy_repair;
+      repair_valid_reg <= repair_request;
     end
   end
 
@@ -451,17 +482,38 @@ module ptr_ref_table #(
     if (repair_take && repair_request) begin
       repair_bank_reg  <= lookup_check_bank_reg;
       repair_index_reg <= lookup_check_index_reg;
-    end else if (repair_take && copy_repair) begin
-      repair_bank_reg  <= !check_write_bank_reg;
-      repair_index_reg <= check_index_reg;
     end
   end
 
-  // Skip shadow entries while a copy runs. The copy rewrites every one of
-  // them, and its writes would otherwise hold the shadow port and stall the
-  // walk for the whole copy.
-  assign scrub_due  = (scrub_credit_reg != 2'd0);
-  assign scrub_skip = scrub_due && copy_active_reg && (scrub_bank_reg != copy_source_reg);
+  // Queue the repairs of copy source entries. The copy has reported their
+  // errors, so a repair must never be dropped, or the scrubber would report
+  // an uncorrectable word a second time.
+  assign copy_repair = check_valid_reg && (check_op_reg == OP_COPY) && (check_single || check_fresh || check_zero);
+
+  ptr_fifo #(
+      .WIDTH(INDEX_W + 1),
+      .DEPTH(COPY_REPAIR_DEPTH)
+  ) u_copy_repairs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(copy_repair),
+      .s_ready(copy_repair_push_ready),
+      .s_data({!check_write_bank_reg, check_index_reg}),
+      .m_valid(copy_repair_valid),
+      .m_ready(issue[C_COPY_REPAIR]),
+      .m_data({copy_repair_bank, copy_repair_index}),
+      .level(copy_repair_level)
+  );
+
+  assign copy_repair_claim = copy_repair_level + {2'd0, read_valid_reg && (read_op_reg == OP_COPY)} +
+      {2'd0, check_valid_reg && (check_op_reg == OP_COPY)};
+  assign copy_repair_room = (copy_repair_claim < COPY_REPAIR_DEPTH);
+
+  // Skip every entry while a copy runs. The copy reads each active entry and
+  // rewrites each shadow one, and a scrub read of an active entry whose copy
+  // repair is still queued would report its error again.
+  assign scrub_due = (scrub_credit_reg != 2'd0);
+  assign scrub_skip = scrub_due && copy_active_reg;
   assign scrub_step = issue[C_SCRUB] || (run && scrub_skip);
 
   // Pace the scrubber
@@ -502,6 +554,9 @@ module ptr_ref_table #(
     candidate_valid[C_REPAIR] = repair_valid_reg;
     candidate_bank[C_REPAIR] = repair_bank_reg;
     candidate_index[C_REPAIR*INDEX_W+:INDEX_W] = repair_index_reg;
+    candidate_valid[C_COPY_REPAIR] = copy_repair_valid;
+    candidate_bank[C_COPY_REPAIR] = copy_repair_bank;
+    candidate_index[C_COPY_REPAIR*INDEX_W+:INDEX_W] = copy_repair_index;
     candidate_valid[C_HOST] = host_valid;
     candidate_reads[C_HOST] = !host_write;
     candidate_bank[C_HOST] = host_bank;
@@ -509,7 +564,7 @@ module ptr_ref_table #(
     candidate_valid[C_SCRUB] = scrub_due && !scrub_skip;
     candidate_bank[C_SCRUB] = scrub_bank_reg;
     candidate_index[C_SCRUB*INDEX_W+:INDEX_W] = scrub_index_reg;
-    candidate_valid[C_COPY] = copy_active_reg && !copy_issued_reg;
+    candidate_valid[C_COPY] = copy_active_reg && !copy_issued_reg && copy_repair_room;
     candidate_bank[C_COPY] = copy_source_reg;
     candidate_index[C_COPY*INDEX_W+:INDEX_W] = copy_index_reg;
   end
@@ -552,6 +607,8 @@ module ptr_ref_table #(
     issue = {CANDIDATES{1'b0}};
     if (candidate_ready[C_REPAIR]) begin
       issue[C_REPAIR] = 1'b1;
+    end else if (candidate_ready[C_COPY_REPAIR]) begin
+      issue[C_COPY_REPAIR] = 1'b1;
     end else if (candidate_ready[C_HOST]) begin
       issue[C_HOST] = 1'b1;
     end else if (candidate_ready[C_SCRUB]) begin
@@ -576,6 +633,8 @@ module ptr_ref_table #(
 
     if (issue[C_REPAIR]) begin
       issue_op = OP_REPAIR;
+    end else if (issue[C_COPY_REPAIR]) begin
+      issue_op = OP_COPY_REPAIR;
     end else if (issue[C_HOST]) begin
       issue_op = host_write ? OP_HOST_WRITE : OP_HOST_READ;
     end else if (issue[C_COPY]) begin
@@ -613,25 +672,31 @@ module ptr_ref_table #(
     check_data_reg <= check_decoded;
     check_word_single_reg <= check_word_single;
     check_word_double_reg <= check_word_double;
+    check_word_marker_reg <= check_word_marker;
   end
 
   // Decide the write-back. A double-bit error in an instrument entry rewrites
-  // it as disabled, and one in a session or account entry stays poisoned.
+  // it as disabled, and one in a session or account entry as the marker.
   assign check_single = |check_word_single_reg;
   assign check_double = |check_word_double_reg;
+  assign check_fresh_words = check_word_double_reg & ~check_word_marker_reg;
+  assign check_fresh = |check_fresh_words;
   assign check_reads = (check_op_reg != OP_HOST_WRITE);
   assign check_zero = IS_INSTRUMENT && check_reads && check_double;
-  assign check_scrub_like = (check_op_reg == OP_SCRUB) || (check_op_reg == OP_REPAIR) ||
-      (check_op_reg == OP_HOST_READ);
-  assign push = check_valid_reg && (!check_scrub_like || check_zero ||
-      (check_single && !check_double));
+  assign check_rewrite = check_zero || check_single || check_fresh;
+  assign check_write_op = (check_op_reg == OP_HOST_WRITE) || (check_op_reg == OP_COPY);
+
+  // A lookup repair leaves a new uncorrectable word alone, so that the
+  // scrubber finds and reports it.
+  assign push = check_valid_reg && (check_write_op ||
+      ((check_op_reg == OP_REPAIR) ? (check_zero || (check_single && !check_fresh)) : check_rewrite));
   assign push_kind = (check_op_reg == OP_HOST_WRITE) ? KIND_HOST :
       (check_op_reg == OP_COPY) ? KIND_COPY : KIND_SCRUB;
   assign push_source = (check_op_reg == OP_HOST_WRITE) ? host_data : check_data_reg;
 
-  // Report check errors
+  // Report check errors, except on repairs and on words already marked
   assign check_fault = check_valid_reg && check_reads && (check_op_reg != OP_REPAIR) &&
-      (check_single || check_double);
+      (check_op_reg != OP_COPY_REPAIR) && (check_single || check_fresh);
 
   ptr_fifo #(
       .WIDTH(FAULT_DATA_W),
@@ -641,7 +706,7 @@ module ptr_ref_table #(
       .rst_n(rst_n),
       .s_valid(check_fault),
       .s_ready(check_fault_push_ready),
-      .s_data(fault_event(check_double, check_double ? check_word_double_reg : check_word_single_reg, check_index_reg)),
+      .s_data(fault_event(check_fresh, check_fresh ? check_fresh_words : check_word_single_reg, check_index_reg)),
       .m_valid(check_fault_valid),
       .m_ready(check_fault_ready),
       .m_data(check_fault_data),
@@ -716,7 +781,7 @@ module ptr_ref_table #(
             copy_issued_reg <= 1'b1;
           end
         end
-        if (copy_issued_reg && (copy_outstanding_reg == {COPY_COUNT_W{1'b0}})) begin
+        if (copy_issued_reg && (copy_outstanding_reg == {COPY_COUNT_W{1'b0}}) && !copy_repair_valid) begin
           copy_active_reg <= 1'b0;
           copy_done_reg   <= 1'b1;
         end
@@ -739,7 +804,7 @@ module ptr_ref_table #(
   assign write_index = head_index;
   assign write_kind = head_kind;
   assign fault_lost = (lookup_fault_push && !lookup_fault_push_ready) ||
-      (check_fault && !check_fault_push_ready);
+      (check_fault && !check_fault_push_ready) || (copy_repair && !copy_repair_push_ready);
   assign init_done = init_done_reg;
 
   // Build a fault event. A session error has no owner and goes global, an
