@@ -8,7 +8,9 @@ from harness import (
     GateConfig,
     Instrument,
     TestbenchError,
+    account_words,
     bring_up,
+    session_words,
     standard_config,
 )
 from model import messages as msg
@@ -201,6 +203,7 @@ class FaultPlan:
         self.slack = {}
         self.poisoned = {}
         self.instrument_errors = {}
+        self.reference_errors = {}
         self.age_timeout = False
         self.live_snapshots = False
 
@@ -234,6 +237,16 @@ class FaultPlan:
 
         self.at(cycle, log)
 
+    def poison(self, table, index, start, end, banks):
+        """An uncorrectable session or account entry from start to end in key banks (1 active, 0 shadow)."""
+        self.reference_errors.setdefault((table, index), []).append((start, end, set(banks)))
+
+    def reference_poisoned(self, table, index, cycle, bank):
+        for start, end, banks in self.reference_errors.get((table, index), []):
+            if start <= cycle and (end is None or cycle <= end) and bank in banks:
+                return True
+        return False
+
     def allow(self, name, extra):
         """Let a counter or ERRLOG_STATUS read up to extra above the model's figure."""
         self.slack[name] = extra
@@ -251,11 +264,24 @@ class FaultModel(PtrModel):
         super().__init__(num_sessions, num_instruments, num_orders, log)
         self.plan = plan
 
+    def arrive(self, frame, c0):
+        # A frame whose own session entry is uncorrectable takes no sequence number
+        message = msg.decode(frame.data)
+        if self.frame_reason(frame) is None and self.plan.reference_poisoned(msg.TBL_SESSION, message.session,
+                                                                             c0 + 1, 1):
+            self.counters["CNT_ORD_RX"] = (self.counters["CNT_ORD_RX"] + 1) & msg.MASK32
+            return msg.TABLE_ERROR
+        return super().arrive(frame, c0)
+
     def check_order(self, message, c0, bank):
         reasons = super().check_order(message, c0, bank)
         if message.type not in (msg.NEW, msg.REPLACE):
             return reasons
         account = bank.session(message.session).account
+
+        # Reject on an uncorrectable account entry, read in c4
+        if self.plan.reference_poisoned(msg.TBL_ACCOUNT, account, c0 + 4, 1):
+            return [msg.TABLE_ERROR]
 
         # Reject on a poisoned exposure entry, read in c12, until the restore's busy bit clears
         for start, end in self.plan.poisoned.get(account, []):
@@ -320,6 +346,9 @@ class FaultScoreboard(Scoreboard):
         if not live:
             super().table_command(value, cycle)
             self.snapshot_read = None
+            if op == msg.OP_READ and self.plan.reference_poisoned(table, index, cycle, bank):
+                self.tbl_status = msg.STATUS_UNCORRECTABLE
+                self.tbl_known = [False] * 8
             if table == msg.TBL_INSTRUMENT and op == msg.OP_READ and bank == 1:
                 planted = self.plan.instrument_errors.get(index)
                 if planted is not None and cycle > planted[0]:
@@ -1147,5 +1176,202 @@ async def ecc_count_per_word(dut):
                     len(plants), ", ".join(group), fixes, after - before)
     expected = [len(group) for group in groups]
     assert counted == expected, f"CNT_ECC_SINGLE rose by {counted} for {expected} corrected errors"
+    await tb.read_state(config)
+    finish(tb, plan)
+
+
+async def wait_rewritten(tb, backdoor, planted, limit):
+    """Cycle in which the scrubber rewrites a planted word, and the word it writes."""
+    flipped = planted.original
+    for bit in planted.bits:
+        flipped ^= 1 << bit
+    start = tb.cycle
+    while True:
+        stored = backdoor.peek(planted.path, planted.address, planted.column)
+        if stored != flipped:
+            return tb.cycle, stored
+        if tb.cycle - start > limit:
+            raise AssertionError(f"{planted.label} not rewritten within {limit} cycles")
+        await tb.cycles(1)
+
+
+async def measure_scrub_pass(tb, backdoor, plan, path, address):
+    """Cycles between two scrub corrections of one word, with the second error planted just after the first fix."""
+    fixes = []
+    for _ in range(2):
+        planted = await plant(tb, backdoor, "spare session entry", path, address, 0, [tb.rng.randrange(32)])
+        fixes.append(await scrub_fix(tb, backdoor, planted, 1 << 16))
+        plan.count(fixes[-1], "CNT_ECC_SINGLE")
+    return fixes[1] - fixes[0]
+
+
+@cocotb.test()
+async def ref_poison_logged_once(dut):
+    config = standard_config(
+        sessions=12,
+        instruments=8,
+        instrument=lambda: Instrument(low=50, high=5000, max_quantity=500),
+        account=lambda: Account(max_notional=2_000_000),
+    )
+    tb = await bring_up(dut, config, seed=81)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = ManualExchange(tb, tb.rng, delay=(4, 60), fill=0.5)
+    requests = RandomRequests(client, subset(config, range(8), range(8)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+    poisoned_session, account, account_session, spare_session = 10, 4, 8, tb.num_sessions - 1
+    active = await active_bank(tb)
+    shadow = 1 - active
+    global_arm = msg.RECOVER_ARM | 1 << 2
+    global_clear = msg.RECOVER_CLEAR | 1 << 2
+
+    async def recover_global():
+        await recover_command(tb, global_arm)
+        refused = await recover_command(tb, global_clear)
+        assert refused == 0, "global clear after an arm was refused"
+
+    async def order(session, advance=True):
+        """Send one order and return its reason code or "forward", and its c0."""
+        seen = {stream: len(tb.epoch.outputs[stream]) for stream in ("m_exch", "m_client")}
+        message = client.send(client.new(session, 1, msg.BUY, 100, 5), advance=advance)
+        await tb.drain()
+        for frame in tb.epoch.outputs["m_client"][seen["m_client"]:]:
+            if frame.data[2] == msg.REJECT and msg.decode(frame.data).session == session:
+                return frame.data[21], tb.epoch.orders[-1].first
+        for frame in tb.epoch.outputs["m_exch"][seen["m_exch"]:]:
+            if not frame.generated and msg.decode(frame.data).clord == message.clord:
+                return "forward", tb.epoch.orders[-1].first
+        raise TestbenchError(f"no outcome for order {message.clord} of session {session}")
+
+    async def check_quiet(label, logged, double):
+        entries = await read_log(tb)
+        count = await tb.read(counter_address("CNT_ECC_DOUBLE"))
+        tb.log.info("%s: %d new log entries, CNT_ECC_DOUBLE %d", label, len(entries), count)
+        assert len(entries) == logged, f"{label}: {len(entries)} new log entries, expected {logged}: {entries}"
+        assert count == double, f"{label}: CNT_ECC_DOUBLE is {count}, expected {double}"
+        return entries
+
+    # Plant double-bit errors in the session entry in both banks and in the account entry of the shadow bank
+    targets = [
+        ("session entry, active bank", msg.TBL_SESSION, active, poisoned_session, 0, [3, 17]),
+        ("session entry, shadow bank", msg.TBL_SESSION, shadow, poisoned_session, 1, [0, 30]),
+        ("account entry, shadow bank", msg.TBL_ACCOUNT, shadow, account, 6, [8, 33]),
+    ]
+    plants = []
+    for label, table, bank, index, column, bits in targets:
+        name = "session" if table == msg.TBL_SESSION else "account"
+        plants.append(await plant(tb, backdoor, label, *reference_ram(name, bank, index), column, bits))
+
+    # Wait for the scrubber to find each error once
+    marks = []
+    for planted, (label, table, bank, index, _, _) in zip(plants, targets):
+        cycle, stored = await wait_rewritten(tb, backdoor, planted, 1 << 14)
+        marks.append(stored)
+        plan.count(cycle, "CNT_ECC_DOUBLE")
+        plan.fault(label, None if table == msg.TBL_SESSION else account, planted.cycle, cycle + 24)
+        tb.log.info("%s rewritten by the scrubber in cycle %d, %d after the plant, as 0x%010x",
+                    label, cycle, cycle - planted.cycle, stored)
+    plan.poison(msg.TBL_SESSION, poisoned_session, plants[0].cycle, None, (0, 1))
+    plan.poison(msg.TBL_ACCOUNT, account, plants[2].cycle, None, (0,))
+    await tb.cycles(64)
+    entries = await check_quiet("after the first scrub pass", 3, 3)
+    expected = sorted([(CAUSE_UNCORRECTABLE, msg.TBL_SESSION, 1, 0, poisoned_session)] * 2
+                      + [(CAUSE_UNCORRECTABLE, msg.TBL_ACCOUNT, 0, account, account)])
+    assert sorted(entry[:5] for entry in entries) == expected, f"log after the first scrub pass: {entries}"
+    await recover_global()
+
+    # Run traffic on other sessions for several scrub passes
+    background = Background(tb, client, requests)
+    traffic_start = tb.cycle
+    spare_path, spare_address = reference_ram("session", active, spare_session)
+    scrub_pass = await measure_scrub_pass(tb, backdoor, plan, spare_path, spare_address)
+    tb.log.info("scrub pass of the session table measured at %d cycles under traffic (%d entries, two banks)",
+                scrub_pass, tb.num_sessions)
+    await tb.wait_cycle(traffic_start + 4 * scrub_pass)
+    await background.stop()
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain(limit=40_000)
+    passes = (tb.cycle - traffic_start) // scrub_pass
+    tb.log.info("traffic ran %d cycles, %d scrub passes, %d requests", tb.cycle - traffic_start, passes,
+                background.sent)
+    assert passes >= 2, f"traffic ran for {passes} scrub passes only"
+    for planted, mark in zip(plants, marks):
+        stored = backdoor.peek(planted.path, planted.address, planted.column)
+        assert stored == mark, f"{planted.label} changed from 0x{mark:010x} to 0x{stored:010x} by later passes"
+    await check_quiet("after the traffic", 0, 3)
+
+    # Check that host reads return the error and log nothing
+    status, _ = await tb.table_read(msg.TBL_SESSION, poisoned_session, bank=1)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the active session entry returned status {status}"
+    status, _ = await tb.table_read(msg.TBL_ACCOUNT, account, bank=0)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the shadow account entry returned status {status}"
+    await check_quiet("after the host reads", 0, 3)
+
+    # Send an order on the poisoned session and one on the account still in reject-new
+    first, c0 = await order(poisoned_session, advance=False)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("session entry read by an order", None, c0, c0 + 30)
+    blocked, _ = await order(account_session)
+    results = [first, blocked]
+    tb.log.info("before the swap: order on session %d gave %s, on account %d gave %s",
+                poisoned_session, results[0], account, results[1])
+    assert results == [msg.TABLE_ERROR, msg.REJECT_NEW], f"orders before the swap gave {results}"
+    await check_quiet("after the order on the session entry", 1, 4)
+
+    # Swap, so the copy carries the poisoned account entry into the other bank without logging it
+    swap_start = tb.cycle
+    await tb.swap()
+    copied = backdoor.peek(*reference_ram("account", active, account), 6)
+    tb.log.info("swap done by cycle %d; the account entry copied as 0x%010x", tb.cycle, copied)
+    plan.reference_errors[(msg.TBL_ACCOUNT, account)] = [(plants[2].cycle, swap_start, {0}),
+                                                         (tb.cycle, None, {0, 1})]
+    assert copied == marks[2], f"copy wrote 0x{copied:010x} for the poisoned account word, not 0x{marks[2]:010x}"
+    await check_quiet("after the swap", 0, 4)
+
+    # Check that orders reading either entry are rejected with table error
+    after_session, c0 = await order(poisoned_session, advance=False)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("session entry read by an order", None, c0, c0 + 30)
+    after_account, c0 = await order(account_session)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("account entry read by an order", account, c0, c0 + 30)
+    results = [after_session, after_account]
+    tb.log.info("after the swap: orders on the poisoned entries gave %s", results)
+    assert results == [msg.TABLE_ERROR] * 2, f"orders on the poisoned entries gave {results}"
+    await check_quiet("after the orders on the entries", 2, 6)
+
+    # Rewrite both entries and swap, then recover the global scope and the account
+    await tb.table_write(msg.TBL_SESSION, poisoned_session, session_words(config.sessions[poisoned_session]))
+    await tb.table_write(msg.TBL_ACCOUNT, account, account_words(config.accounts[account]))
+    swap_start = tb.cycle
+    await tb.swap()
+    for (table, index), windows in plan.reference_errors.items():
+        windows[-1] = (windows[-1][0], swap_start, windows[-1][2])
+    for planted in plants:
+        stored = backdoor.peek(planted.path, planted.address, planted.column)
+        assert stored == planted.original, f"{planted.label} reads 0x{stored:010x} after the rewrite and swap"
+    await recover_global()
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    status, words = await tb.table_read(msg.TBL_EXPOSURE, account, op=msg.OP_SNAPSHOT)
+    assert status == msg.STATUS_OK, f"snapshot returned status {status}"
+    for word, value in enumerate(words):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+    tb.tbl_data = list(words)
+    status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+    assert status == msg.STATUS_OK, f"restore returned status {status}"
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    assert refused == 0, "account clear after arm and restore was refused"
+    await tb.cycles(40)
+
+    # Check that both entries work again
+    results = [(await order(session))[0] for session in (poisoned_session, account_session)]
+    tb.log.info("after the rewrite: orders gave %s", results)
+    assert results == ["forward"] * 2, f"orders after the rewrite gave {results}"
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain()
+    await check_quiet("after the rewrite", 0, 6)
     await tb.read_state(config)
     finish(tb, plan)
