@@ -206,6 +206,19 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        data of an uncorrectable word with new check bits after a scrub or
        host read.
      - ``seq_error_scrub[min]``
+   * - A double-bit error in a session or account entry stays poisoned, and
+       the scrubber finds it again on every pass. Each pass logs it (cause
+       0x02, global for a session entry) and adds to ``CNT_ECC_DOUBLE``, so
+       one fault fills the error log and overflows it. A swap copy and a
+       host read of the entry log it again as well.
+     - Medium
+     - A scrub, copy or host read that reports an uncorrectable word
+       rewrites it as a fixed marker word, which decodes as uncorrectable
+       and which these reads do not report again. A copy marks its source
+       through a repair queue it can't overfill, and the scrubber pauses
+       while a copy runs. Orders that read the entry are still rejected
+       with table error and logged.
+     - ``ref_poison_logged_once[min]``
    * - An order reads its inbound sequence entry with a double-bit error, and
        the scrubber reads the same entry in the next read cycle, before the
        order writes it back. The error is logged and counted twice, once

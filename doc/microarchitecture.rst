@@ -522,6 +522,16 @@ default sizes stays far inside 2^20 cycles under full traffic.
      - One word every 16 cycles, in idle RAM cycles; a double-bit error in a
        live word is written back as a lost marker that the head skips
 
+The reference tables store a reported uncorrectable session or account
+word as a marker: the encoding of 0x6C3A95E1 with check bits 0 and 1
+inverted. It decodes as a double-bit error, and scrub, copy and host reads
+compare every word with it and report only other uncorrectable words. A
+copy that reports an error in its source entry queues a repair of that
+entry, which rewrites it as the marker. The queue holds four entries, and a
+copy read issues only while a slot is free for it, so no repair is lost.
+The scrubber skips both banks while a copy runs, because the copy reads
+every source entry and rewrites every shadow one.
+
 ``make scrub`` measures the time to correct an error planted at the end of
 every table and bank at the default sizes.
 

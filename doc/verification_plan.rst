@@ -421,6 +421,12 @@ microarchitecture document.
    * - ``ecc_count_per_word[min]``
      - Errors at one index of sibling key or position banks, corrected by
        one read, each counted in ``CNT_ECC_SINGLE``
+   * - ``ref_poison_logged_once[min]``
+     - Double-bit errors in a session entry (both banks) and an account
+       entry (shadow bank): one log entry and count each from the scrubber
+       over four measured passes under traffic, none from host reads or
+       from the swap that copies the account entry poisoned, table error
+       for orders that read them, and a host write and swap that clear them
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``
