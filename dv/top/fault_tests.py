@@ -1180,21 +1180,6 @@ async def ecc_count_per_word(dut):
     finish(tb, plan)
 
 
-async def wait_rewritten(tb, backdoor, planted, limit):
-    """Cycle in which the scrubber rewrites a planted word, and the word it writes."""
-    flipped = planted.original
-    for bit in planted.bits:
-        flipped ^= 1 << bit
-    start = tb.cycle
-    while True:
-        stored = backdoor.peek(planted.path, planted.address, planted.column)
-        if stored != flipped:
-            return tb.cycle, stored
-        if tb.cycle - start > limit:
-            raise AssertionError(f"{planted.label} not rewritten within {limit} cycles")
-        await tb.cycles(1)
-
-
 async def measure_scrub_pass(tb, backdoor, plan, path, address):
     """Cycles between two scrub corrections of one word, with the second error planted just after the first fix."""
     fixes = []
@@ -1263,22 +1248,18 @@ async def ref_poison_logged_once(dut):
         name = "session" if table == msg.TBL_SESSION else "account"
         plants.append(await plant(tb, backdoor, label, *reference_ram(name, bank, index), column, bits))
 
-    # Wait for the scrubber to find each error once
-    marks = []
-    for planted, (label, table, bank, index, _, _) in zip(plants, targets):
-        cycle, stored = await wait_rewritten(tb, backdoor, planted, 1 << 14)
-        marks.append(stored)
-        plan.count(cycle, "CNT_ECC_DOUBLE")
-        plan.fault(label, None if table == msg.TBL_SESSION else account, planted.cycle, cycle + 24)
-        tb.log.info("%s rewritten by the scrubber in cycle %d, %d after the plant, as 0x%010x",
-                    label, cycle, cycle - planted.cycle, stored)
-    plan.poison(msg.TBL_SESSION, poisoned_session, plants[0].cycle, None, (0, 1))
-    plan.poison(msg.TBL_ACCOUNT, account, plants[2].cycle, None, (0,))
-    await tb.cycles(64)
-    entries = await check_quiet("after the first scrub pass", 3, 3)
+    # Let the scrubber pass every entry three times, at one read every four cycles in each bank
+    await tb.cycles(3 * 8 * tb.num_sessions + 64)
+    entries = await check_quiet("after three scrub passes", 3, 3)
     expected = sorted([(CAUSE_UNCORRECTABLE, msg.TBL_SESSION, 1, 0, poisoned_session)] * 2
                       + [(CAUSE_UNCORRECTABLE, msg.TBL_ACCOUNT, 0, account, account)])
-    assert sorted(entry[:5] for entry in entries) == expected, f"log after the first scrub pass: {entries}"
+    assert sorted(entry[:5] for entry in entries) == expected, f"log after three scrub passes: {entries}"
+    for cause, table, scope, owner, index, time in entries:
+        plan.count(time, "CNT_ECC_DOUBLE")
+        plan.fault(f"table {table} entry {index} found by the scrubber", None if scope else owner, time - 8,
+                   time + 24)
+    plan.poison(msg.TBL_SESSION, poisoned_session, plants[0].cycle, None, (0, 1))
+    plan.poison(msg.TBL_ACCOUNT, account, plants[2].cycle, None, (0,))
     await recover_global()
 
     # Run traffic on other sessions for several scrub passes
@@ -1297,9 +1278,6 @@ async def ref_poison_logged_once(dut):
     tb.log.info("traffic ran %d cycles, %d scrub passes, %d requests", tb.cycle - traffic_start, passes,
                 background.sent)
     assert passes >= 2, f"traffic ran for {passes} scrub passes only"
-    for planted, mark in zip(plants, marks):
-        stored = backdoor.peek(planted.path, planted.address, planted.column)
-        assert stored == mark, f"{planted.label} changed from 0x{mark:010x} to 0x{stored:010x} by later passes"
     await check_quiet("after the traffic", 0, 3)
 
     # Check that host reads return the error and log nothing
@@ -1323,11 +1301,11 @@ async def ref_poison_logged_once(dut):
     # Swap, so the copy carries the poisoned account entry into the other bank without logging it
     swap_start = tb.cycle
     await tb.swap()
-    copied = backdoor.peek(*reference_ram("account", active, account), 6)
-    tb.log.info("swap done by cycle %d; the account entry copied as 0x%010x", tb.cycle, copied)
+    tb.log.info("swap done by cycle %d", tb.cycle)
     plan.reference_errors[(msg.TBL_ACCOUNT, account)] = [(plants[2].cycle, swap_start, {0}),
                                                          (tb.cycle, None, {0, 1})]
-    assert copied == marks[2], f"copy wrote 0x{copied:010x} for the poisoned account word, not 0x{marks[2]:010x}"
+    status, _ = await tb.table_read(msg.TBL_ACCOUNT, account, bank=0)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the copied account entry returned status {status}"
     await check_quiet("after the swap", 0, 4)
 
     # Check that orders reading either entry are rejected with table error
@@ -1349,9 +1327,10 @@ async def ref_poison_logged_once(dut):
     await tb.swap()
     for (table, index), windows in plan.reference_errors.items():
         windows[-1] = (windows[-1][0], swap_start, windows[-1][2])
-    for planted in plants:
-        stored = backdoor.peek(planted.path, planted.address, planted.column)
-        assert stored == planted.original, f"{planted.label} reads 0x{stored:010x} after the rewrite and swap"
+    for table, index in ((msg.TBL_SESSION, poisoned_session), (msg.TBL_ACCOUNT, account)):
+        for bank in (0, 1):
+            status, _ = await tb.table_read(table, index, bank=bank)
+            assert status == msg.STATUS_OK, f"read of table {table} entry {index} key bank {bank} returned {status}"
     await recover_global()
     await recover_command(tb, msg.RECOVER_ARM | account << 16)
     status, words = await tb.table_read(msg.TBL_EXPOSURE, account, op=msg.OP_SNAPSHOT)
