@@ -426,15 +426,17 @@ module ptr_ref_table #(
       wire [CODE_W-1:0] encoded;
       wire poison;
 
-      assign encode_data = check_zero ? {WORD_W{1'b0}} : push_source[word*WORD_W+:WORD_W];
       assign poison = check_reads && check_word_double_reg[word] && !check_zero;
+      assign encode_data = poison ? MARKER_DATA : check_zero ? {WORD_W{1'b0}} : push_source[word*WORD_W+:WORD_W];
 
       ptr_secded_enc u_enc (
           .data(encode_data),
           .code(encoded)
       );
 
-      assign push_code[word*CODE_W+:CODE_W] = poison ? marker_code : encoded;
+      assign push_code[word*CODE_W+:CODE_W] = {
+        encoded[CODE_W-1:WORD_W] ^ (poison ? POISON : {CHECK_W{1'b0}}), encoded[WORD_W-1:0]
+      };
     end
   endgenerate
 
@@ -803,8 +805,10 @@ module ptr_ref_table #(
   assign write_bank = head_bank;
   assign write_index = head_index;
   assign write_kind = head_kind;
-  assign fault_lost = (lookup_fault_push && !lookup_fault_push_ready) ||
-      (check_fault && !check_fault_push_ready) || (copy_repair && !copy_repair_push_ready);
+  // A refused copy repair counts as a lost fault, because the scrubber would
+  // report its error again.
+  assign fault_lost = (copy_repair && !copy_repair_push_ready) || (lookup_fault_push && !lookup_fault_push_ready) ||
+      (check_fault && !check_fault_push_ready);
   assign init_done = init_done_reg;
 
   // Build a fault event. A session error has no owner and goes global, an
