@@ -426,7 +426,9 @@ microarchitecture document.
        entry (shadow bank): one log entry and count each from the scrubber
        over four measured passes under traffic, none from host reads or
        from the swap that copies the account entry poisoned, table error
-       for orders that read them, and a host write and swap that clear them
+       for orders that read them, and a host write and swap that clear them.
+       Then an error planted just before a swap, logged once and poisoned in
+       both banks
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``

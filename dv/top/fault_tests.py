@@ -1352,5 +1352,28 @@ async def ref_poison_logged_once(dut):
         await tb.cycles(32)
     await tb.drain()
     await check_quiet("after the rewrite", 0, 6)
+
+    # Plant an error in a shadow account entry just before a swap, so the copy or the scrubber finds it
+    copied_account = 3
+    bank = 1 - await active_bank(tb)
+    planted = await plant(tb, backdoor, "account entry before a swap", *reference_ram("account", bank, copied_account),
+                          2, [5, 36])
+    swap_start = tb.cycle
+    await tb.swap()
+    plan.poison(msg.TBL_ACCOUNT, copied_account, planted.cycle, swap_start, (0,))
+    plan.poison(msg.TBL_ACCOUNT, copied_account, tb.cycle, None, (0, 1))
+    await tb.cycles(3 * 8 * tb.num_sessions + 64)
+    entries = await check_quiet("three scrub passes after the swap", 1, 7)
+    cause, table, scope, owner, index, time = entries[0]
+    assert (cause, table, scope, owner, index) == (CAUSE_UNCORRECTABLE, msg.TBL_ACCOUNT, 0, copied_account,
+                                                   copied_account), f"log after the swap: {entries}"
+    tb.log.info("account entry %d logged in cycle %d, %d after the swap command was started",
+                copied_account, time, time - swap_start)
+    plan.count(time, "CNT_ECC_DOUBLE")
+    plan.fault("account entry found by the copy or the scrubber", copied_account, time - 8, time + 24)
+    for bank in (0, 1):
+        status, _ = await tb.table_read(msg.TBL_ACCOUNT, copied_account, bank=bank)
+        assert status == msg.STATUS_UNCORRECTABLE, f"read of the copied entry in key bank {bank} returned {status}"
+    await check_quiet("after reading both banks", 0, 7)
     await tb.read_state(config)
     finish(tb, plan)
