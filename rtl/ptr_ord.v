@@ -425,7 +425,7 @@ module ptr_ord #(
           .alloc_session(rec_alloc_session[record*SESSION_W+:SESSION_W]),
           .alloc_clord(rec_alloc_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
           .alloc_clear(rec_alloc_clear[record]),
-          .alloc_way(host_clear_way),
+          .alloc_way(rec_alloc_clear[record] ? host_clear_way : 4'd0),
           .read_data(key_read_data),
           .read_single(key_read_single),
           .read_double(key_read_double),
@@ -513,7 +513,7 @@ module ptr_ord #(
       .read_single(key_read_single),
       .read_double(key_read_double),
       .alloc_clear(rec_alloc_clear[REC_AUX]),
-      .clear_way(host_clear_way),
+      .clear_way(rec_alloc_clear[REC_AUX] ? host_clear_way : 4'd0),
       .fault(key_fault)
   );
 

@@ -6,15 +6,16 @@
 # because it waits for the owning unit's response, and ptr_ord_eqy holds
 # back requests the same way. Outside that, the gate copy differs only in
 # the expected slot of ops issued while no host command is open, which
-# only a host delete reads. The submodules other than the pipeline and its
-# update logic are read as black boxes whose port nets are matched.
+# only a host delete or a clear way reads. The submodules other than the
+# pipeline, its update logic and its report stage are read as black boxes
+# whose port nets are matched.
 [gold]
-read_slang --top ptr_ord_eqy -G NUM_ORDERS=16 -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gold gold/ptr_secded_enc.v gold/ptr_secded_dec.v gold/ptr_ram.v gold/ptr_fifo.v gold/ptr_ord_hash.v gold/ptr_ord_keys.v gold/ptr_ord_record.v gold/ptr_ord_check.v gold/ptr_ord_update.v gold/ptr_ord_scrub.v gold/ptr_ord_free.v gold/ptr_ord_age.v gold/ptr_ord_faults.v gold/ptr_ord_report.v gold/ptr_ord_pipe.v gold/ptr_ord_track.v gold/ptr_ord_host.v gold/ptr_ord_walk.v gold/ptr_ord_key_errors.v gold/ptr_ord.v ptr_ord_eqy.v macros/fakeram7_2048x39.v --blackboxed-module fakeram7_2048x39 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_ord_keys --blackboxed-module ptr_ord_record --blackboxed-module ptr_ord_free --blackboxed-module ptr_ord_age --blackboxed-module ptr_ord_faults --blackboxed-module ptr_ord_hash --blackboxed-module ptr_ord_check --blackboxed-module ptr_ord_track --blackboxed-module ptr_ord_walk --blackboxed-module ptr_ord_scrub --blackboxed-module ptr_ord_key_errors --blackboxed-module ptr_ord_report
+read_slang --top ptr_ord_eqy -G NUM_ORDERS=16 -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gold gold/ptr_secded_enc.v gold/ptr_secded_dec.v gold/ptr_ram.v gold/ptr_fifo.v gold/ptr_ord_hash.v gold/ptr_ord_keys.v gold/ptr_ord_record.v gold/ptr_ord_check.v gold/ptr_ord_update.v gold/ptr_ord_scrub.v gold/ptr_ord_free.v gold/ptr_ord_age.v gold/ptr_ord_faults.v gold/ptr_ord_report.v gold/ptr_ord_pipe.v gold/ptr_ord_track.v gold/ptr_ord_host.v gold/ptr_ord_walk.v gold/ptr_ord_key_errors.v gold/ptr_ord.v ptr_ord_eqy.v macros/fakeram7_2048x39.v --blackboxed-module fakeram7_2048x39 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_ord_keys --blackboxed-module ptr_ord_record --blackboxed-module ptr_ord_free --blackboxed-module ptr_ord_age --blackboxed-module ptr_ord_faults --blackboxed-module ptr_ord_hash --blackboxed-module ptr_ord_check --blackboxed-module ptr_ord_track --blackboxed-module ptr_ord_walk --blackboxed-module ptr_ord_scrub --blackboxed-module ptr_ord_key_errors
 prep -top ptr_ord_eqy
 splitnets w:u_ord.u_pipe.r_desc_reg w:u_ord.u_pipe.e_desc_reg w:u_ord.u_pipe.x2_desc_reg
 
 [gate]
-read_slang --top ptr_ord_eqy -G NUM_ORDERS=16 -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gate gate/ptr_secded_enc.v gate/ptr_secded_dec.v gate/ptr_ram.v gate/ptr_fifo.v gate/ptr_ord_hash.v gate/ptr_ord_keys.v gate/ptr_ord_record.v gate/ptr_ord_check.v gate/ptr_ord_update.v gate/ptr_ord_scrub.v gate/ptr_ord_free.v gate/ptr_ord_age.v gate/ptr_ord_faults.v gate/ptr_ord_report.v gate/ptr_ord_pipe.v gate/ptr_ord_track.v gate/ptr_ord_host.v gate/ptr_ord_walk.v gate/ptr_ord_key_errors.v gate/ptr_ord.v ptr_ord_eqy.v macros/fakeram7_2048x39.v --blackboxed-module fakeram7_2048x39 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_ord_keys --blackboxed-module ptr_ord_record --blackboxed-module ptr_ord_free --blackboxed-module ptr_ord_age --blackboxed-module ptr_ord_faults --blackboxed-module ptr_ord_hash --blackboxed-module ptr_ord_check --blackboxed-module ptr_ord_track --blackboxed-module ptr_ord_walk --blackboxed-module ptr_ord_scrub --blackboxed-module ptr_ord_key_errors --blackboxed-module ptr_ord_report
+read_slang --top ptr_ord_eqy -G NUM_ORDERS=16 -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gate gate/ptr_secded_enc.v gate/ptr_secded_dec.v gate/ptr_ram.v gate/ptr_fifo.v gate/ptr_ord_hash.v gate/ptr_ord_keys.v gate/ptr_ord_record.v gate/ptr_ord_check.v gate/ptr_ord_update.v gate/ptr_ord_scrub.v gate/ptr_ord_free.v gate/ptr_ord_age.v gate/ptr_ord_faults.v gate/ptr_ord_report.v gate/ptr_ord_pipe.v gate/ptr_ord_track.v gate/ptr_ord_host.v gate/ptr_ord_walk.v gate/ptr_ord_key_errors.v gate/ptr_ord.v ptr_ord_eqy.v macros/fakeram7_2048x39.v --blackboxed-module fakeram7_2048x39 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_ord_keys --blackboxed-module ptr_ord_record --blackboxed-module ptr_ord_free --blackboxed-module ptr_ord_age --blackboxed-module ptr_ord_faults --blackboxed-module ptr_ord_hash --blackboxed-module ptr_ord_check --blackboxed-module ptr_ord_track --blackboxed-module ptr_ord_walk --blackboxed-module ptr_ord_scrub --blackboxed-module ptr_ord_key_errors
 prep -top ptr_ord_eqy
 splitnets w:u_ord.u_pipe.r_desc_reg w:u_ord.u_pipe.e_desc_reg w:u_ord.u_pipe.x2_desc_reg
 
@@ -34,6 +35,15 @@ gold-nomatch u_ord.u_host.host_state_reg
 gold-nomatch u_ord.u_host.host_op_reg
 gold-nomatch u_ord.u_host.host_index_ok_reg
 gold-nomatch u_ord.u_host.host_slot_reg
+gold-nomatch u_ord.u_host.host_key_table_reg
+gold-nomatch u_ord.u_host.host_way_reg
+gold-nomatch u_ord.u_host.host_clear
+gold-nomatch u_ord.u_host.issue_clear
+gold-nomatch u_ord.u_host.clear_way
+gold-nomatch u_ord.u_host.lookup_bucket
+gold-nomatch u_ord.host_clear
+gold-nomatch u_ord.host_clear_way
+gold-nomatch u_ord.host_hash
 gold-nomatch u_ord.u_host.host_op_known
 gold-nomatch u_ord.u_host.host_command_ok
 gold-nomatch u_ord.u_host.host_start

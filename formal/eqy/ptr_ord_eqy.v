@@ -140,14 +140,14 @@ module ptr_ord_eqy #(
   reg outstanding_reg;
   wire ord_host_req_valid;
 
-  // Hold back host requests while an order table command is open, as
+  // Hold back host requests while an order or order-key command is open, as
   // ptr_ctl does by waiting for the owner's response
   always @(posedge clk) begin
     if (!rst_n) begin
       outstanding_reg <= 1'b0;
     end else if (ord_host_rsp_valid) begin
       outstanding_reg <= 1'b0;
-    end else if (ord_host_req_valid && (host_req_table == `PTR_TBL_ORDER)) begin
+    end else if (ord_host_req_valid && ((host_req_table == `PTR_TBL_ORDER) || (host_req_table == `PTR_TBL_ORDER_KEY))) begin
       outstanding_reg <= 1'b1;
     end
   end
