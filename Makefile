@@ -5,8 +5,9 @@ RTL_LIST ?= rtl/ptr.f
 MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
+JOBS ?= auto
 
-.PHONY: lint elab test scrub model ci synth mutants formal
+.PHONY: lint elab test coverage scrub model ci synth mutants formal
 
 # Lint the default and minimum-size builds
 lint:
@@ -19,7 +20,13 @@ elab:
 
 # Run every unit and top-level test; tests sharing a build stay on one worker
 test:
-	python3 -m pytest -v -n auto --dist loadgroup -m "not slow" dv
+	python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow" dv
+
+# Run the same tests on models built with coverage, then merge and check the floors
+coverage:
+	rm -rf build/cov/data
+	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow" dv
+	python3 scripts/coverage.py --marker "not slow" build/cov
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
 scrub:
@@ -38,7 +45,7 @@ formal:
 	scripts/formal.sh build/formal
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint coverage elab mutants
 
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:

@@ -357,34 +357,67 @@ last column names the design-review concern that the test is there to catch.
 Cover points
 ~~~~~~~~~~~~
 
-These are asserted by the tests or read from their logs.
+The cover points are ``cover property`` statements in the bound checkers of
+``dv/sva``. Simulation counts their hits when the models are built for
+coverage, and ``make coverage`` lists every one with its count and fails on
+any that was never hit. The sweeps also assert their own offsets, as the
+table of tests says.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Where
-   * - Every reason code from bad length to request pending, and forwards of
-       new, cancel and replace
-     - ``line_rate_random``, ``malformed_frames``, outcome line of each epoch
-   * - Admission every 8 cycles with outputs ready
-     - ``line_rate_random`` (asserted)
-   * - Kill write minus ``c0`` of 14 and 15, and 0 to 7, for each kill kind
-     - ``kill_sweep`` (asserted)
-   * - ``c0`` minus swap write of 0 and 1
-     - ``swap_sweep`` (asserted)
-   * - Fill first beat minus order ``c0`` at every even offset from -24 to 24
-     - ``fill_order_sweep`` (asserted)
-   * - Gapped frames of every planned length
-     - ``tvalid_gap`` (asserted)
-   * - ``s_fb`` at full rate for at least a third of the feedback
-     - ``feedback_full_rate`` (asserted)
-   * - Generated cancels leaving between line-rate forwards
-     - ``mass_cancel_load`` (asserted)
-   * - Frames lost in flight at reset
-     - ``reset_mid_traffic``, epoch 0 line
-   * - Outcomes where either result was allowed
-     - outcome line of each epoch
+     - Checker
+     - Hit when
+   * - ``reject_bad_length`` to ``reject_table_full``
+     - ``ptr_chk_checker``
+     - An outcome is a reject with that reason, one point for each of the
+       26 reason codes
+   * - ``duplicate_in_pipeline``
+     - ``ptr_chk_checker``
+     - A duplicate-ID reject for a new order whose key matches a new order
+       sent to the tables at most 16 cycles earlier, so the first is still
+       in the pipeline
+   * - ``admission_every_slot``
+     - ``ptr_chk_checker``
+     - Two inbound frames are admitted 8 cycles apart
+   * - ``fill_and_new_order_same_account``
+     - ``ptr_exp_checker``
+     - A new order and a fill increase for the same account reach
+       ``ptr_exp`` in the same cycle
+   * - ``exposure_forward_from_x1``, ``exposure_forward_from_write``
+     - ``ptr_exp_checker``
+     - An exposure op takes its entry from the op at X1, or from the op that
+       has just written (with no newer match at X1)
+   * - ``position_forward_from_x1``, ``position_forward_from_write``
+     - ``ptr_exp_checker``
+     - The same two cases in the position pipeline, in either bank
+   * - ``replace_below_executed``
+     - ``ptr_ord_checker``
+     - A replace is refused because its new total is below the executed
+       quantity
+   * - ``full_bucket_reject``
+     - ``ptr_ord_checker``
+     - A new order is refused as table full because its bucket is full while
+       free slots remain
+   * - ``swap_inside_burst``
+     - ``ptr_ref_checker``
+     - The active bank changes between two inbound frames admitted 8 cycles
+       apart
+   * - ``generated_cancel_alternates``
+     - ``ptr_io_checker``
+     - An inbound frame takes the slot after a generated cancel while more
+       generated cancels wait
+   * - ``tvalid_gap_replay``
+     - ``ptr_io_checker``
+     - A frame with a ``tvalid`` gap starts its replay slot
+   * - ``kill_during_frame``
+     - ``ptr_io_checker``
+     - A session, account or global kill write completes while an inbound
+       frame is between its first and last beat
+   * - ``feedback_full_rate``
+     - ``ptr_io_checker``
+     - Two ``s_fb`` frames start 8 cycles apart
 
 Fail-closed, host and directed tests
 ------------------------------------

@@ -12,6 +12,15 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("PTR_RTL_DIR", ROOT / "rtl"))
 DV = ROOT / "dv"
 BUILD = Path(os.environ.get("PTR_BUILD_DIR", ROOT / "build"))
+# make coverage sets this to build instrumented models in their own folders
+COVERAGE = os.environ.get("PTR_COVERAGE", "") not in ("", "0")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(DV / "coverage.vlt")]
+
+
+def coverage_file():
+    """Name the coverage data file of the running pytest item."""
+    node = os.environ.get("PYTEST_CURRENT_TEST", "standalone").rsplit(" ", 1)[0]
+    return BUILD / "cov" / "data" / (re.sub(r"[^A-Za-z0-9_.-]+", "_", node) + ".dat")
 
 
 def read_filelist(path):
@@ -46,8 +55,10 @@ def run_cocotb(
 
     Assertions are on, the model starts from random register and memory
     contents, and a failing cocotb test fails the caller through results.xml.
+    With PTR_COVERAGE set, the model is built with line, branch and user
+    coverage under build/cov and each pytest item writes its own data file.
     """
-    build_dir = BUILD / name
+    build_dir = BUILD / "cov" / name if COVERAGE else BUILD / name
     all_sources = [Path(s) for s in sources] + read_filelist(DV / "macros.f")
     if sva:
         all_sources += read_filelist(DV / "sva" / "sva.f")
@@ -68,6 +79,12 @@ def run_cocotb(
         "-CFLAGS",
         "-O1",
     ] + list(extra_build_args)
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+        data_file = coverage_file()
+        data_file.parent.mkdir(parents=True, exist_ok=True)
+        data_file.unlink(missing_ok=True)
+        plusargs = list(plusargs) + [f"+verilator+coverage+file+{data_file}"]
     runner = get_runner("verilator")
     if not public_all:
         # Make only the top-level ports public: marking every signal public
@@ -111,6 +128,8 @@ def run_cocotb(
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
     )
+    if COVERAGE:
+        assert data_file.is_file(), f"{name}: the simulation wrote no coverage file {data_file}"
     text = Path(results).read_text()
     failures = len(re.findall(r"<failure", text)) + len(re.findall(r"<error", text))
     tests = len(re.findall(r"<testcase", text))

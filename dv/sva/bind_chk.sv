@@ -2,7 +2,9 @@
 
 `include "ptr_defs.vh"
 
-bind ptr_chk ptr_chk_checker u_ptr_chk_checker (
+bind ptr_chk ptr_chk_checker #(
+    .SESSION_W(SESSION_W)
+) u_ptr_chk_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .phase         (phase),
@@ -13,6 +15,8 @@ bind ptr_chk ptr_chk_checker u_ptr_chk_checker (
     .fmt_valid     (fmt_valid),
     .op_valid      (op_valid),
     .op_kind       (op_kind),
+    .op_session    (op_session),
+    .op_clord      (op_clord),
     .commit_valid  (commit_valid),
     .commit_accept (commit_accept),
     .out_valid     (out_valid),

@@ -65,5 +65,13 @@ bind ptr_top ptr_io_checker u_io_checker (
     .client_queue_push(u_egress.u_client.push_valid),
     .client_queue_ready(u_egress.u_client.queue_ready),
     .event_push({u_egress.u_seq.g_table[1].event_push, u_egress.u_seq.g_table[0].event_push}),
-    .event_ready(u_egress.u_seq.event_ready)
+    .event_ready(u_egress.u_seq.event_ready),
+    .message_start(u_ingress.message_start),
+    .gc_start(u_ingress.gc_start),
+    .last_gc(u_ingress.last_gc_reg),
+    .replay_start(u_ingress.replay_start),
+    .frame_in_body(u_ingress.u_framer.state_reg == 2'd1),
+    .kill_write(u_ctl.u_kill.session_kill_write || u_ctl.u_kill.account_kill_write ||
+                (u_ctl.u_kill.control_write && u_ctl.u_kill.control_global_kill)),
+    .fb_frame_start(u_fb.u_framer.frame_start)
 );

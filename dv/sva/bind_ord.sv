@@ -1,5 +1,7 @@
 // Checker binds for ptr_ord
 
+`include "ptr_defs.vh"
+
 bind ptr_ord ptr_ord_checker #(
     .NUM_ORDERS(NUM_ORDERS),
     .SLOT_W(SLOT_W),
@@ -32,7 +34,11 @@ bind ptr_ord ptr_ord_checker #(
     .free_refused(free_refused),
     .age_push_valid(age_push_valid),
     .age_mark_valid(age_mark_valid),
-    .fault_dropped(fault_dropped)
+    .fault_dropped(fault_dropped),
+    .ord_status(ord_status),
+    .check_full(check_full),
+    .check_quantity(u_pipe.e_quantity),
+    .check_executed(u_pipe.merged[5*`PTR_WORD_W+:`PTR_WORD_W])
 );
 
 bind ptr_ord_record ptr_ord_record_checker #(

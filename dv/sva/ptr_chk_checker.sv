@@ -2,7 +2,9 @@
 
 `include "ptr_defs.vh"
 
-module ptr_chk_checker (
+module ptr_chk_checker #(
+    parameter int SESSION_W = 10
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     phase,
@@ -13,6 +15,8 @@ module ptr_chk_checker (
     input logic                     fmt_valid,
     input logic                     op_valid,
     input logic [   `PTR_OPK_W-1:0] op_kind,
+    input logic [      SESSION_W-1:0] op_session,
+    input logic [ `PTR_CLORD_W-1:0] op_clord,
     input logic                     commit_valid,
     input logic                     commit_accept,
     input logic                     out_valid,
@@ -133,5 +137,88 @@ module ptr_chk_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fault_valid |-> fault_cause == `PTR_CAUSE_ECC_SINGLE ||
           fault_cause == `PTR_CAUSE_ECC_DOUBLE);
+
+  // Remember the last two new orders sent to the tables
+  localparam int OP_TO_OUTCOME = 5;
+  localparam int PIPELINE_DEPTH = 16;
+
+  logic [1:0] recent_new;
+  logic [SESSION_W-1:0] recent_session[2];
+  logic [`PTR_CLORD_W-1:0] recent_clord[2];
+  logic [5:0] recent_age[2];
+  logic repeat_key;
+  logic [OP_TO_OUTCOME:1] repeat_history;
+
+  always_comb begin
+    repeat_key = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (recent_new[i] && recent_age[i] <= PIPELINE_DEPTH && recent_session[i] == op_session &&
+          recent_clord[i] == op_clord) begin
+        repeat_key = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_new <= '0;
+      repeat_history <= '0;
+    end else begin
+      repeat_history <= {repeat_history[OP_TO_OUTCOME-1:1], op_valid && op_kind == `PTR_OPK_NEW && repeat_key};
+      for (int i = 0; i < 2; i++) begin
+        if (recent_age[i] != '1) begin
+          recent_age[i] <= recent_age[i] + 1'b1;
+        end
+      end
+      if (op_valid && op_kind == `PTR_OPK_NEW) begin
+        recent_new <= {recent_new[0], 1'b1};
+        recent_session[1] <= recent_session[0];
+        recent_clord[1] <= recent_clord[0];
+        recent_age[1] <= recent_age[0] + 1'b1;
+        recent_session[0] <= op_session;
+        recent_clord[0] <= op_clord;
+        recent_age[0] <= 6'd1;
+      end
+    end
+  end
+
+  // Cover every reject reason
+  wire reject = rst_n && out_valid && out_kind == `PTR_OUT_REJECT;
+
+  reject_bad_length : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_LENGTH);
+  reject_bad_type : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_TYPE);
+  reject_bad_version : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_VERSION);
+  reject_bad_framing : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_FRAMING);
+  reject_bad_field : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_FIELD);
+  reject_bad_session : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_SESSION);
+  reject_bad_sequence : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_SEQUENCE);
+  reject_table_error : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_TABLE_ERROR);
+  reject_global_kill : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_GLOBAL_KILL);
+  reject_account_kill : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_ACCOUNT_KILL);
+  reject_session_kill : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_SESSION_KILL);
+  reject_reject_new : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_REJECT_NEW);
+  reject_throttle : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_THROTTLE);
+  reject_bad_instrument : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_BAD_INSTRUMENT);
+  reject_restricted : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_RESTRICTED);
+  reject_price_collar : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_PRICE_COLLAR);
+  reject_max_quantity : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_MAX_QUANTITY);
+  reject_max_notional : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_MAX_NOTIONAL);
+  reject_duplicate_id : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_DUPLICATE_ID);
+  reject_unknown_order : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_UNKNOWN_ORDER);
+  reject_request_pending : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_REQUEST_PENDING);
+  reject_replace_mismatch : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_REPLACE_MISMATCH);
+  reject_replace_too_small : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_REPLACE_TOO_SMALL);
+  reject_credit : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_CREDIT);
+  reject_position : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_POSITION);
+  reject_table_full : cover property (@(posedge clk) reject && out_reason == `PTR_RSN_TABLE_FULL);
+
+  // Cover the order pipeline cases
+  duplicate_in_pipeline :
+  cover property (@(posedge clk)
+      reject && out_reason == `PTR_RSN_DUPLICATE_ID && repeat_history[OP_TO_OUTCOME]);
+
+  admission_every_slot :
+  cover property (@(posedge clk)
+      rst_n && slot_valid && !slot_gen && slot_history[8] && !gen_history[8]);
 
 endmodule

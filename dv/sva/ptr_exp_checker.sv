@@ -16,7 +16,10 @@ module ptr_exp_checker #(
     input logic tables_ready,
     // Requests
     input logic op_valid,
+    input logic [1:0] op_kind,
+    input logic [SESSION_W-1:0] op_account,
     input logic inc_valid,
+    input logic [SESSION_W-1:0] inc_account,
     input logic inc_ready,
     input logic rel_valid,
     input logic rel_ready,
@@ -38,6 +41,8 @@ module ptr_exp_checker #(
     input logic exposure_s3_valid,
     input logic exposure_s4_valid,
     input logic exposure_from_sram,
+    input logic exposure_forward_x2,
+    input logic exposure_forward_write,
     input logic exposure_new_double,
     input logic [SESSION_W-1:0] exposure_merge_account,
     input logic [SESSION_W-1:0] exposure_account,
@@ -50,6 +55,8 @@ module ptr_exp_checker #(
     input logic position_s3_valid,
     input logic position_s4_valid,
     input logic [1:0] position_from_sram,
+    input logic [1:0] position_forward_x2,
+    input logic [1:0] position_forward_write,
     input logic [1:0] position_new_double,
     input logic [2*SET_W-1:0] position_merge_set,
     input logic [2*SET_W-1:0] position_set,
@@ -208,5 +215,27 @@ module ptr_exp_checker #(
       position_s3_valid && 32'(position_set[2*SET_W-1:SET_W]) < WATCH &&
       !position_skip[1][position_slot[1]] |->
       position_ways[2*BANK_W-1:BANK_W] == position_model[1][position_slot[1]]);
+
+  // Cover a fill increase and a new order on one account together
+  localparam logic [1:0] OPK_NEW = 2'd1;
+
+  fill_and_new_order_same_account :
+  cover property (@(posedge clk)
+      rst_n && op_valid && op_kind == OPK_NEW && inc_valid && op_account == inc_account);
+
+  // Cover forwarding from the op at X1 and the op that has just written
+  exposure_forward_from_x1 :
+  cover property (@(posedge clk) rst_n && exposure_s2_valid && exposure_forward_x2);
+
+  exposure_forward_from_write :
+  cover property (@(posedge clk)
+      rst_n && exposure_s2_valid && exposure_forward_write && !exposure_forward_x2);
+
+  position_forward_from_x1 :
+  cover property (@(posedge clk) rst_n && position_s2_valid && |position_forward_x2);
+
+  position_forward_from_write :
+  cover property (@(posedge clk)
+      rst_n && position_s2_valid && |(position_forward_write & ~position_forward_x2));
 
 endmodule

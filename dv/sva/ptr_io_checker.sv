@@ -33,7 +33,14 @@ module ptr_io_checker #(
     input logic                 client_queue_push,
     input logic                 client_queue_ready,
     input logic [          1:0] event_push,
-    input logic [          1:0] event_ready
+    input logic [          1:0] event_ready,
+    input logic                 message_start,
+    input logic                 gc_start,
+    input logic                 last_gc,
+    input logic                 replay_start,
+    input logic                 frame_in_body,
+    input logic                 kill_write,
+    input logic                 fb_frame_start
 );
 
   localparam logic [1:0] OUT_GEN_CANCEL = 2'd3;
@@ -116,5 +123,28 @@ module ptr_io_checker #(
         gc_pending
       }
   ));
+
+  // Cover the admission cases
+  logic [8:1] fb_start_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_start_history <= '0;
+    end else begin
+      fb_start_history <= {fb_start_history[7:1], fb_frame_start};
+    end
+  end
+
+  generated_cancel_alternates :
+  cover property (@(posedge clk) rst_n && message_start && last_gc && gc_pending);
+
+  tvalid_gap_replay :
+  cover property (@(posedge clk) rst_n && replay_start);
+
+  kill_during_frame :
+  cover property (@(posedge clk) rst_n && kill_write && frame_in_body);
+
+  feedback_full_rate :
+  cover property (@(posedge clk) rst_n && fb_frame_start && fb_start_history[8]);
 
 endmodule

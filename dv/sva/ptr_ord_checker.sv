@@ -37,7 +37,12 @@ module ptr_ord_checker #(
     // Age queue and faults
     input logic age_push_valid,
     input logic age_mark_valid,
-    input logic [FAULT_SOURCES-1:0] fault_dropped
+    input logic [FAULT_SOURCES-1:0] fault_dropped,
+    // Order check result
+    input logic [2:0] ord_status,
+    input logic check_full,
+    input logic [31:0] check_quantity,
+    input logic [31:0] check_executed
 );
 
   localparam logic [2:0] OP_ORDER = 3'd0;
@@ -126,6 +131,17 @@ module ptr_ord_checker #(
 
   no_fault_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) fault_dropped == '0);
+
+  // Cover the refusals of the order check
+  localparam logic [2:0] OST_TOO_SMALL = 3'd5;
+  localparam logic [2:0] OST_FULL = 3'd6;
+
+  replace_below_executed :
+  cover property (@(posedge clk)
+      rst_n && ord_status == OST_TOO_SMALL && check_quantity < check_executed);
+
+  full_bucket_reject :
+  cover property (@(posedge clk) rst_n && ord_status == OST_FULL && check_full && supply_valid);
 
 endmodule
 

@@ -269,4 +269,35 @@ module ptr_ref_checker #(
   response_only_when_open :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |-> request_open);
 
+  // Follow bank swaps between the frames of a line-rate burst
+  logic [3:0] since_message;
+  logic swapped_since_message;
+  logic bank_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_message <= 4'hF;
+      swapped_since_message <= 1'b0;
+      bank_seen <= 1'b0;
+    end else begin
+      bank_seen <= active_bank;
+      if (slot_valid && !slot_gen) begin
+        since_message <= 4'd1;
+        swapped_since_message <= 1'b0;
+      end else begin
+        if (since_message != 4'hF) begin
+          since_message <= since_message + 1'b1;
+        end
+        if (active_bank != bank_seen) begin
+          swapped_since_message <= 1'b1;
+        end
+      end
+    end
+  end
+
+  swap_inside_burst :
+  cover property (@(posedge clk)
+      rst_n && slot_valid && !slot_gen && since_message == 4'd8 &&
+      (swapped_since_message || active_bank != bank_seen));
+
 endmodule
