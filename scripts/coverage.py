@@ -105,8 +105,26 @@ def load_exclusions():
     return rows
 
 
+def span_lines(ident):
+    """Line numbers of a point: its span when it has one, else its own line."""
+    line, span = ident[1], ident[4]
+    numbers = []
+    for part in filter(None, span.split(",")):
+        first, _, last = part.partition("-")
+        numbers.extend(range(int(first), int(last or first) + 1))
+    return numbers or [line]
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def excluded_points(points, rows):
-    """Find the points each exclusion names, by source text, not line number."""
+    """Find the points each exclusion names, by source text, not line number.
+
+    A row matches a point of its kind (or any kind, for *) whose source
+    lines, joined with single spaces, contain the row's text.
+    """
     dropped = set()
     sources = {}
     for row in rows:
@@ -114,18 +132,18 @@ def excluded_points(points, rows):
         if not path.is_file():
             fail(f"exclusion names a missing file: {row['file']}")
         lines = sources.setdefault(row["file"], path.read_text().splitlines())
-        numbers = {n for n, text in enumerate(lines, 1) if row["match"] in text}
-        if not numbers:
-            fail(f"exclusion matches no line of {row['file']}: {row['match']!r}")
-        hits = [
-            ident for ident in points
-            if ident[0] == row["file"] and ident[1] in numbers and ident[2] in ("line", "branch")
-            and row["point"] in ("*", ident[3])
-        ]
+        wanted = squeeze(row["match"])
+        hits = []
+        for ident in points:
+            if ident[0] != row["file"] or row["point"] not in ("*", ident[3]):
+                continue
+            text = squeeze(" ".join(lines[n - 1] for n in span_lines(ident) if n <= len(lines)))
+            if wanted in text:
+                hits.append(ident)
         if not hits:
             fail(f"exclusion matches no {row['point']} point of {row['file']}: {row['match']!r}")
         dropped.update(hits)
-        print(f"coverage: excluded {len(hits)} point(s), {row['file']}: {row['match'].strip()} ({row['reason']})")
+        print(f"coverage: excluded {len(hits)} point(s) of {row['file']}: {wanted} ({row['reason']})")
     return dropped
 
 
