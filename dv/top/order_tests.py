@@ -2,6 +2,7 @@
 
 import cocotb
 
+from fault_tests import outcome
 from harness import Instrument, bring_up, standard_config
 from model import messages as msg
 from traffic import Client, Exchange, ExchangeOrder
@@ -176,6 +177,52 @@ async def replace_vs_executed(dut):
     await step(exchange.feedback(msg.FILL, book, price=10, quantity=200))
     await step(exchange.feedback(msg.EXCH_REJECT, book, kind=msg.KIND_REPLACE))
     await step(client.cancel(4, new.clord))
+
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def replace_mismatch(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=4)
+    tb = await bring_up(dut, config, seed=67)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    async def step(*messages):
+        for message in messages:
+            if message.type in msg.FEEDBACK_TYPES:
+                exchange.send(message)
+            else:
+                client.send(message)
+        await tb.drain()
+
+    # Open and acknowledge a buy on instrument 1 and a sell on instrument 2
+    buy = client.new(1, 1, msg.BUY, 40, 100)
+    sell = client.new(2, 2, msg.SELL, 50, 80)
+    books = [ExchangeOrder(buy), ExchangeOrder(sell)]
+    await step(buy, sell)
+    await step(*(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW) for book in books))
+    tb.log.info("two orders open and acknowledged by cycle %d", tb.cycle)
+
+    # Replace each with another instrument, the other side, or both, one at a time
+    refused = [
+        client.replace(1, buy.clord, 2, msg.BUY, 40, 120),
+        client.replace(1, buy.clord, 1, msg.SELL, 40, 120),
+        client.replace(2, sell.clord, 3, msg.BUY, 50, 90),
+    ]
+    for message in refused:
+        await step(message)
+
+    # Send two refused replaces back to back, then matching ones that are forwarded
+    await step(client.replace(1, buy.clord, 3, msg.BUY, 40, 120), client.replace(2, sell.clord, 2, msg.BUY, 50, 90))
+    await step(client.replace(1, buy.clord, 1, msg.BUY, 41, 120), client.replace(2, sell.clord, 2, msg.SELL, 49, 90))
+
+    results = [outcome(tb, message) for message in refused]
+    tb.log.info("replaces with other terms: %s", results)
+    assert results == [msg.REPLACE_MISMATCH] * len(refused), f"replaces with other terms gave {results}"
+    assert forwarded(tb, 1, buy.clord, msg.REPLACE) and forwarded(tb, 2, sell.clord, msg.REPLACE), \
+        "a replace with matching terms was not forwarded"
 
     await tb.read_state(config)
     tb.finish()

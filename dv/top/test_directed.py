@@ -25,6 +25,8 @@ CASES = [
     ("directed_tests", "overfill", "min", None),
     ("directed_tests", "feedback_gaps", "min", None),
     ("directed_tests", "table_read_unused_words", "min", None),
+    ("command_tests", "global_mass_cancel", "min", None),
+    ("command_tests", "error_log_overflow", "min", None),
 ]
 
 

@@ -37,6 +37,7 @@ CASES = [
     ("order_tests", "order_lifecycle", "min", None),
     ("order_tests", "duplicate_in_pipeline", "min", None),
     ("order_tests", "replace_vs_executed", "min", None),
+    ("order_tests", "replace_mismatch", "min", None),
     ("order_tests", "cancel_replace_race", "min", None),
     ("order_tests", "exchange_reject_new", "min", None),
 ]
