@@ -338,6 +338,12 @@ last column names the design-review concern that the test is there to catch.
        during a pending replace answered by an exchange reject
      - Open exposure going negative after a replace below the filled
        quantity
+   * - ``replace_mismatch``
+     - min
+     - Replaces of acknowledged orders naming another instrument, the other
+       side or both, one at a time and back to back, then replaces with
+       matching terms that must be forwarded
+     -
    * - ``cancel_replace_race``
      - min
      - A cancel, and separately a replace, racing a full fill at 13 offsets,
@@ -486,6 +492,56 @@ microarchitecture document.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``global_mass_cancel[min]``
+     - Mass cancel of global scope over 18 acknowledged orders on six
+       sessions, with orders arriving after the command, the mass cancel
+       done interrupt, the global kill cleared through ``CONTROL``, and
+       ``CYCLE_HI`` after a ``CYCLE_LO`` read
+   * - ``error_log_overflow[min]``
+     - Eighteen malformed feedback frames: the log holds 16, the overflow
+       interrupt is set and cleared, and ``ERRLOG_TIME_HI`` reads zero
+
+Coverage
+--------
+
+You measure coverage with ``make coverage``. It runs the same pytest
+selection as ``make test`` with ``PTR_COVERAGE=1`` set. With that switch,
+``dv/common/runner.py`` builds every model under ``build/cov`` with
+``--coverage-line --coverage-user`` and ``dv/coverage.vlt``, which turns
+line and branch coverage off for ``dv/`` but keeps the cover properties of
+the checkers. Each pytest item writes its own data file to
+``build/cov/data``. Assertions stay on, so CI runs the suite once, on the
+coverage builds, in place of ``make test``.
+
+``scripts/coverage.py`` then checks the run and fails the target on any of
+these:
+
+* a pytest item of the selection without a data file, or a line of a data
+  file that does not parse;
+* line or branch points of ``rtl/`` below 90% after the exclusions;
+* an exclusion that matches no point;
+* a cover property of ``dv/sva`` with no hit, or one missing from the data.
+
+Points are merged by source file, line and kind, so the unit builds, the
+two top-level sizes and every instance of a module add to the same point.
+The script prints a table of hit and total points per file, the two
+figures from ``verilator_coverage``, every cover property with its count,
+and writes ``build/cov/merged.info`` (lcov) and annotated sources to
+``build/cov/annotate``. A zero count there is marked ``%000000``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.tsv`` holds every exclusion, one per row, with the
+file, the Verilator point kind (``case``, ``if``, ``else``, ``block`` and so
+on, or ``*``), a piece of source text and the reason. A row matches the
+points whose source lines, joined with single spaces, contain the text, so
+a row survives edits that move lines. Verilator's own ``coverage_off``
+control takes line numbers only, which is why it is not used for this.
+When the text of an excluded line changes, the row no longer matches and
+the target fails until the row is updated. Only code that cannot run is
+excluded: constant functions evaluated at elaboration and the defaults of
+case statements whose state cannot hold the remaining codes.
 
 Not yet covered
 ---------------
@@ -493,15 +549,13 @@ Not yet covered
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket (bucket placement is
-  not visible at the ports), and of global scope;
+  not visible at the ports);
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
   predict;
-* ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
-  done interrupt;
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.
