@@ -529,6 +529,35 @@ figures from ``verilator_coverage``, every cover property with its count,
 and writes ``build/cov/merged.info`` (lcov) and annotated sources to
 ``build/cov/annotate``. A zero count there is marked ``%000000``.
 
+The last run gave these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Floor
+     - Measured
+   * - Line points of ``rtl/``
+     - 90%
+     - 602 of 620 (97.1%)
+   * - Branch points of ``rtl/``
+     - 90%
+     - 1,181 of 1,211 (97.5%)
+   * - Cover properties hit
+     - Every one
+     - 40 of 40
+   * - Points excluded
+     - Each with a reason
+     - 6 line points
+   * - Wall time from clean builds, three pytest workers
+     -
+     - 24 min 40 s on an eight-core machine shared with other jobs (load
+       average about 20), 34 min of CPU time
+
+On a two-core machine with nothing else running, expect about 20 minutes,
+because the run is bound by its CPU time and the longest build group (the
+minimum-size top level and its tests) takes less than half of it.
+
 Exclusions
 ~~~~~~~~~~
 
