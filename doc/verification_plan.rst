@@ -554,9 +554,10 @@ The last run gave these results:
      - 24 min 40 s on an eight-core machine shared with other jobs (load
        average about 20), 34 min of CPU time
 
-On a two-core machine with nothing else running, expect about 20 minutes,
-because the run is bound by its CPU time and the longest build group (the
-minimum-size top level and its tests) takes less than half of it.
+On a two-core machine with nothing else running, expect about 20 minutes.
+The run needs 34 minutes of CPU time, and its longest chain is the
+minimum-size top level, which one worker builds and then tests (10 and 14
+minutes of the run above, with the machine shared).
 
 Exclusions
 ~~~~~~~~~~
