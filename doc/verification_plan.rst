@@ -538,10 +538,10 @@ The last run gave these results:
      - Measured
    * - Line points of ``rtl/``
      - 90%
-     - 602 of 620 (97.1%)
+     - 627 of 645 (97.2%)
    * - Branch points of ``rtl/``
      - 90%
-     - 1,181 of 1,211 (97.5%)
+     - 1,212 of 1,245 (97.4%)
    * - Cover properties hit
      - Every one
      - 40 of 40
@@ -550,12 +550,12 @@ The last run gave these results:
      - 6 line points
    * - Wall time from clean builds, three pytest workers
      -
-     - 24 min 40 s on an eight-core machine shared with other jobs (load
-       average about 20), 34 min of CPU time
+     - 27 min 21 s on an eight-core machine shared with other jobs (load
+       average about 20), 38 min of CPU time
 
-On a two-core machine with nothing else running, expect about 20 minutes.
-The run needs 34 minutes of CPU time, and its longest chain is the
-minimum-size top level, which one worker builds and then tests (10 and 14
+On a two-core machine with nothing else running, expect about 22 minutes.
+The run needs 38 minutes of CPU time, and its longest chain is the
+minimum-size top level, which one worker builds and then tests (15 and 12
 minutes of the run above, with the machine shared).
 
 Exclusions
