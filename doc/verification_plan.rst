@@ -541,7 +541,7 @@ The last run gave these results:
      - 627 of 645 (97.2%)
    * - Branch points of ``rtl/``
      - 90%
-     - 1,212 of 1,245 (97.4%)
+     - 1,212 of 1,245 (97.3%)
    * - Cover properties hit
      - Every one
      - 40 of 40
