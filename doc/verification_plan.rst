@@ -340,6 +340,12 @@ last column names the design-review concern that the test is there to catch.
        during a pending replace answered by an exchange reject
      - Open exposure going negative after a replace below the filled
        quantity
+   * - ``replace_mismatch``
+     - min
+     - Replaces of acknowledged orders naming another instrument, the other
+       side or both, one at a time and back to back, then replaces with
+       matching terms that must be forwarded
+     -
    * - ``cancel_replace_race``
      - min
      - A cancel, and separately a replace, racing a full fill at 13 offsets,
@@ -359,34 +365,67 @@ last column names the design-review concern that the test is there to catch.
 Cover points
 ~~~~~~~~~~~~
 
-These are asserted by the tests or read from their logs.
+The cover points are ``cover property`` statements in the bound checkers of
+``dv/sva``. Simulation counts their hits when the models are built for
+coverage, and ``make coverage`` lists every one with its count and fails on
+any that was never hit. The sweeps also assert their own offsets, as the
+table of tests says.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Where
-   * - Every reason code from bad length to request pending, and forwards of
-       new, cancel and replace
-     - ``line_rate_random``, ``malformed_frames``, outcome line of each epoch
-   * - Admission every 8 cycles with outputs ready
-     - ``line_rate_random`` (asserted)
-   * - Kill write minus ``c0`` of 14 and 15, and 0 to 7, for each kill kind
-     - ``kill_sweep`` (asserted)
-   * - ``c0`` minus swap write of 0 and 1
-     - ``swap_sweep`` (asserted)
-   * - Fill first beat minus order ``c0`` at every even offset from -24 to 24
-     - ``fill_order_sweep`` (asserted)
-   * - Gapped frames of every planned length
-     - ``tvalid_gap`` (asserted)
-   * - ``s_fb`` at full rate for at least a third of the feedback
-     - ``feedback_full_rate`` (asserted)
-   * - Generated cancels leaving between line-rate forwards
-     - ``mass_cancel_load`` (asserted)
-   * - Frames lost in flight at reset
-     - ``reset_mid_traffic``, epoch 0 line
-   * - Outcomes where either result was allowed
-     - outcome line of each epoch
+     - Checker
+     - Hit when
+   * - ``reject_bad_length`` to ``reject_table_full``
+     - ``ptr_chk_checker``
+     - An outcome is a reject with that reason, one point for each of the
+       26 reason codes
+   * - ``duplicate_in_pipeline``
+     - ``ptr_chk_checker``
+     - A duplicate-ID reject for a new order whose key matches a new order
+       sent to the tables at most 16 cycles earlier, so the first is still
+       in the pipeline
+   * - ``admission_every_slot``
+     - ``ptr_chk_checker``
+     - Two inbound frames are admitted 8 cycles apart
+   * - ``fill_and_new_order_same_account``
+     - ``ptr_exp_checker``
+     - A new order and a fill increase for the same account reach
+       ``ptr_exp`` in the same cycle
+   * - ``exposure_forward_from_x1``, ``exposure_forward_from_write``
+     - ``ptr_exp_checker``
+     - An exposure op takes its entry from the op at X1, or from the op that
+       has just written (with no newer match at X1)
+   * - ``position_forward_from_x1``, ``position_forward_from_write``
+     - ``ptr_exp_checker``
+     - The same two cases in the position pipeline, in either bank
+   * - ``replace_below_executed``
+     - ``ptr_ord_checker``
+     - A replace is refused because its new total is below the executed
+       quantity
+   * - ``full_bucket_reject``
+     - ``ptr_ord_checker``
+     - A new order is refused as table full because its bucket is full while
+       free slots remain
+   * - ``swap_inside_burst``
+     - ``ptr_ref_checker``
+     - The active bank changes between two inbound frames admitted 8 cycles
+       apart
+   * - ``generated_cancel_alternates``
+     - ``ptr_io_checker``
+     - An inbound frame takes the slot after a generated cancel while more
+       generated cancels wait
+   * - ``tvalid_gap_replay``
+     - ``ptr_io_checker``
+     - A frame with a ``tvalid`` gap starts its replay slot
+   * - ``kill_during_frame``
+     - ``ptr_io_checker``
+     - A session, account or global kill write completes while an inbound
+       frame is between its first and last beat
+   * - ``feedback_full_rate``
+     - ``ptr_io_checker``
+     - Two ``s_fb`` frames start 8 cycles apart
 
 Fail-closed, host and directed tests
 ------------------------------------
@@ -472,6 +511,14 @@ way.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``global_mass_cancel[min]``
+     - Mass cancel of global scope over 18 acknowledged orders on six
+       sessions, with orders arriving after the command, the mass cancel
+       done interrupt, the global kill cleared through ``CONTROL``, and
+       ``CYCLE_HI`` after a ``CYCLE_LO`` read
+   * - ``error_log_overflow[min]``
+     - Eighteen malformed feedback frames: the log holds 16, the overflow
+       interrupt is set and cleared, and ``ERRLOG_TIME_HI`` reads zero
    * - ``seq_error_inbound[min]``
      - Double-bit error in one session's inbound sequence entry while three
        other accounts trade at line rate. The next frame of the session is
@@ -505,13 +552,85 @@ way.
        its order in the data slot. After recovery, new orders of both
        sessions take the two client order IDs again
 
+Coverage
+--------
+
+You measure coverage with ``make coverage``. It runs the same pytest
+selection as ``make test`` with ``PTR_COVERAGE=1`` set. With that switch,
+``dv/common/runner.py`` builds every model under ``build/cov`` with
+``--coverage-line --coverage-user`` and ``dv/coverage.vlt``, which turns
+line and branch coverage off for ``dv/`` but keeps the cover properties of
+the checkers. Each pytest item writes its own data file to
+``build/cov/data``. Assertions stay on, so CI runs the suite once, on the
+coverage builds, in place of ``make test``.
+
+``scripts/coverage.py`` then checks the run and fails the target on any of
+these:
+
+* a pytest item of the selection without a data file, or a line of a data
+  file that does not parse;
+* line or branch points of ``rtl/`` below 90% after the exclusions;
+* an exclusion that matches no point;
+* a cover property of ``dv/sva`` with no hit, or one missing from the data.
+
+Points are merged by source file, line and kind, so the unit builds, the
+two top-level sizes and every instance of a module add to the same point.
+The script prints a table of hit and total points per file, the two
+figures from ``verilator_coverage``, every cover property with its count,
+and writes ``build/cov/merged.info`` (lcov) and annotated sources to
+``build/cov/annotate``. A zero count there is marked ``%000000``.
+
+The last run gave these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Floor
+     - Measured
+   * - Line points of ``rtl/``
+     - 90%
+     - 627 of 645 (97.2%)
+   * - Branch points of ``rtl/``
+     - 90%
+     - 1,212 of 1,245 (97.3%)
+   * - Cover properties hit
+     - Every one
+     - 40 of 40
+   * - Points excluded
+     - Each with a reason
+     - 6 line points
+   * - Wall time from clean builds, three pytest workers
+     -
+     - 27 min 21 s on an eight-core machine shared with other jobs (load
+       average about 20), 38 min of CPU time
+
+On a two-core machine with nothing else running, expect about 22 minutes.
+The run needs 38 minutes of CPU time, and its longest chain is the
+minimum-size top level, which one worker builds and then tests (15 and 12
+minutes of the run above, with the machine shared).
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.tsv`` holds every exclusion, one per row, with the
+file, the Verilator point kind (``case``, ``if``, ``else``, ``block`` and so
+on, or ``*``), a piece of source text and the reason. A row matches the
+points whose source lines, joined with single spaces, contain the text, so
+a row survives edits that move lines. Verilator's own ``coverage_off``
+control takes line numbers only, which is why it is not used for this.
+When the text of an excluded line changes, the row no longer matches and
+the target fails until the row is updated. Only code that cannot run is
+excluded: constant functions evaluated at elaboration and the defaults of
+case statements whose state cannot hold the remaining codes.
+
 Not yet covered
 ---------------
 
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket (bucket placement is
-  not visible at the ports), and of global scope;
+  not visible at the ports);
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
@@ -526,8 +645,6 @@ The following are not exercised by any top-level test:
 * a sequence entry error read by a generated cancel. Under traffic the walker
   can take thousands of cycles to send the first cancel, so the scrubber
   would find a planted error first;
-* ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
-  done interrupt;
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.
