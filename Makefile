@@ -4,14 +4,19 @@ TOP ?= ptr_top
 RTL_LIST ?= rtl/ptr.f
 MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
+MID_SIZES ?= -GNUM_SESSIONS=256 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=16384
 ELAB_LOG ?= build/elab/yosys.log
 
 .PHONY: lint elab test scrub model ci synth mutants formal
 
-# Lint the default and minimum-size builds
+# Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
 	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)"
 	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(MIN_SIZES)
+	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(MID_SIZES)
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_SESSIONS=96
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_INSTRUMENTS=512
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_ORDERS=65536
 
 # Elaborate the whole design in Yosys
 elab:

@@ -50,6 +50,22 @@ module ptr_top #(
   localparam SESSION_W = $clog2(NUM_SESSIONS);
   localparam INSTR_W = $clog2(NUM_INSTRUMENTS);
 
+  // Check the sizes
+  localparam SESSIONS_OK = (NUM_SESSIONS >= 64) && (NUM_SESSIONS <= 1024) &&
+      ((NUM_SESSIONS & (NUM_SESSIONS - 1)) == 0);
+  localparam INSTRUMENTS_OK = (NUM_INSTRUMENTS >= 1024) && (NUM_INSTRUMENTS <= 16384) &&
+      ((NUM_INSTRUMENTS & (NUM_INSTRUMENTS - 1)) == 0);
+  localparam ORDERS_OK = (NUM_ORDERS >= 4096) && (NUM_ORDERS <= 32768) &&
+      ((NUM_ORDERS & (NUM_ORDERS - 1)) == 0);
+
+  // An unsupported size instantiates a module that does not exist, so that
+  // every lint, simulation and synthesis tool stops at elaboration.
+  generate
+    if (!(SESSIONS_OK && INSTRUMENTS_OK && ORDERS_OK)) begin : g_size_check
+      ptr_unsupported_size u_unsupported_size ();
+    end
+  endgenerate
+
   // Timebase and global state
   wire phase;
   wire [`PTR_TIME_W-1:0] now;
