@@ -25,3 +25,17 @@ bind ptr_chk ptr_chk_checker u_ptr_chk_checker (
     .fault_cause   (fault[`PTR_FAULT_CAUSE]),
     .init_done     (init_done)
 );
+
+bind ptr_chk ptr_chk_props u_ptr_chk_props (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_valid   (slot_valid),
+    .slot_gen     (slot_gen),
+    .slot_buf     (slot_buf),
+    .op_valid     (op_valid),
+    .commit_valid (commit_valid),
+    .commit_accept(commit_accept),
+    .out_valid    (out_valid),
+    .out_kind     (out_kind),
+    .out_buf      (out_buf)
+);

@@ -52,3 +52,33 @@ bind ptr_exp ptr_exp_checker #(
     .position_ways(u_position.x_ways_reg),
     .position_result(u_position.result_ways)
 );
+
+bind ptr_exp_exposure ptr_exposure_props #(
+    .NUM_SESSIONS(NUM_SESSIONS),
+    .SESSION_W   (SESSION_W)
+) u_ptr_exposure_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .issue_valid     (issue_valid),
+    .issue_order     (issue_order),
+    .issue_order_kind(issue_order_kind),
+    .issue_increase  (issue_increase),
+    .issue_release   (issue_release),
+    .issue_host      (issue_host),
+    .issue_host_op   (issue_host_op),
+    .issue_scrub     (issue_scrub),
+    .issue_account   (issue_account),
+    .scrub_account   (scrub_index_reg),
+    .issue_side      (issue_side),
+    .issue_amount    (issue_amount),
+    .issue_credit_thr(issue_credit_thr),
+    .issue_host_data (issue_host_data),
+    .commit_valid    (commit_valid),
+    .commit_accept   (commit_accept),
+    .check_credit_ok (check_credit_ok),
+    .check_error     (check_error),
+    .merged_value    (x_value_reg),
+    .merged_poison   (x_poison_reg),
+    .result_value    (result_value),
+    .result_poison   (result_poison)
+);

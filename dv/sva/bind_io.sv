@@ -1,5 +1,7 @@
 // Checker binds for the order stream ingress and egress
 
+`include "ptr_defs.vh"
+
 bind ptr_top ptr_axis_checker #(
     .DATA_WIDTH(64)
 ) u_s_ord_checker (
@@ -66,4 +68,48 @@ bind ptr_top ptr_io_checker u_io_checker (
     .client_queue_ready(u_egress.u_client.queue_ready),
     .event_push({u_egress.u_seq.g_table[1].event_push, u_egress.u_seq.g_table[0].event_push}),
     .event_ready(u_egress.u_seq.event_ready)
+);
+
+bind ptr_ingress ptr_ingress_props u_ptr_ingress_props (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .gate_ready    (gate_ready),
+    .init_done     (init_done),
+    .s_ord_tvalid  (s_ord_tvalid),
+    .s_ord_tready  (s_ord_tready),
+    .s_ord_tlast   (s_ord_tlast),
+    .exch_backlog  (exch_backlog),
+    .client_backlog(client_backlog),
+    .buf_free      (buf_free),
+    .gc_pending    (gc_pending),
+    .buf_alloc     (buf_alloc),
+    .gc_claim      (gc_claim),
+    .slot_valid    (slot_valid),
+    .slot_gen      (slot_gen)
+);
+
+bind ptr_egress ptr_egress_props u_ptr_egress_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .out_valid      (out_valid),
+    .out_kind       (out_kind),
+    .out_buf        (out_buf),
+    .pay_valid      (pay_valid),
+    .pay_buf        (pay_buf),
+    .pay_beat       (pay_beat),
+    .pay_tag        (pay_data[63:32]),
+    .gc_push_valid  (gc_push_valid),
+    .gc_push_tag    (gc_push_clord),
+    .gc_room        (gc_room),
+    .m_exch_tag     (m_exch_tdata[63:32]),
+    .m_exch_tlast   (m_exch_tlast),
+    .m_exch_tvalid  (m_exch_tvalid),
+    .m_exch_tready  (m_exch_tready),
+    .m_client_tag   (m_client_tdata[63:32]),
+    .m_client_tlast (m_client_tlast),
+    .m_client_tvalid(m_client_tvalid),
+    .m_client_tready(m_client_tready),
+    .exch_backlog   (exch_backlog),
+    .client_backlog (client_backlog)
 );

@@ -1,5 +1,7 @@
 // Checker binds for ptr_ord
 
+`include "ptr_defs.vh"
+
 bind ptr_ord ptr_ord_checker #(
     .NUM_ORDERS(NUM_ORDERS),
     .SLOT_W(SLOT_W),
@@ -54,4 +56,23 @@ bind ptr_ord_record ptr_ord_record_checker #(
     .view_poison(view_poison),
     .update_data(update_data_value),
     .update_poison(update_poison_value)
+);
+
+bind ptr_ord_free ptr_free_props #(
+    .NUM_ORDERS(NUM_ORDERS),
+    .SLOT_W    (SLOT_W)
+) u_ptr_free_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_write  (init_write),
+    .init_index  (init_index),
+    .supply_valid(supply_valid),
+    .supply_slot (supply_slot),
+    .alloc       (alloc),
+    .free_valid  (free_valid),
+    .free_slot   (free_slot),
+    .free_count  (free_count),
+    .free_refused(free_refused),
+    .fault_valid (fault[`PTR_FAULT_VALID]),
+    .fault_cause (fault[`PTR_FAULT_CAUSE])
 );

@@ -9,6 +9,7 @@ dv/sva/ptr_exp_checker.sv
 dv/sva/ptr_ord_checker.sv
 dv/sva/ptr_fb_checker.sv
 dv/sva/ptr_ctl_checker.sv
+dv/sva/ptr_formal_props.sv
 dv/sva/bind_prim.sv
 dv/sva/bind_io.sv
 dv/sva/bind_ref.sv

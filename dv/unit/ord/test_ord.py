@@ -25,6 +25,7 @@ SOURCES = [
     RTL / "ptr_ord_faults.v",
     RTL / "ptr_ord.v",
     DV / "sva" / "ptr_ord_checker.sv",
+    DV / "sva" / "ptr_formal_props.sv",
     DV / "sva" / "bind_ord.sv",
 ]
 
