@@ -39,6 +39,11 @@ module ptr_fb_checker #(
     input logic [   `PTR_CLORD_W-1:0] match_clord,
     input logic [     `PTR_QTY_W-1:0] match_quantity,
     input logic                       mres_valid,
+    input logic                       mres_found,
+    input logic                       mres_error,
+    input logic                       mres_closed,
+    input logic [     `PTR_QTY_W-1:0] mres_quantity,
+    input logic [     `PTR_QTY_W-1:0] mres_executed,
     // Release
     input logic                       rel_valid,
     input logic                       rel_ready,
@@ -290,6 +295,12 @@ module ptr_fb_checker #(
   // Consume every match result
   mres_consumed :
   assert property (@(posedge clk) disable iff (!rst_n) mres_valid |-> results_owed > 0);
+
+  // Check that an open order never holds more executed than its total. The
+  // release unit relies on it when it works out what a closed order holds.
+  mres_open_within_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mres_valid && mres_found && !mres_error && !mres_closed |-> mres_executed <= mres_quantity);
 
   // Results two or more cycles apart share the release multiplier
   mres_spaced :
