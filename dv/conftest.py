@@ -8,7 +8,8 @@ def build_group(item):
     path = item.path.as_posix()
     name = item.name
     if "/dv/top/" in path:
-        return "top_max" if "[max]" in name else "top_min"
+        size = name.rsplit("[", 1)[-1].rstrip("]")
+        return f"top_{size}"
     if "/dv/unit/" in path:
         unit = item.path.parent.name
         return f"{unit}_default" if "default" in name else f"{unit}_small"

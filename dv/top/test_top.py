@@ -15,6 +15,7 @@ if str(DV) not in sys.path:
 
 SIZES = {
     "max": {"NUM_SESSIONS": 1024, "NUM_INSTRUMENTS": 16384, "NUM_ORDERS": 32768},
+    "mid": {"NUM_SESSIONS": 256, "NUM_INSTRUMENTS": 4096, "NUM_ORDERS": 16384},
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
@@ -23,6 +24,7 @@ SIZES = {
 CASES = [
     ("smoke_tests", "smoke", "max", None),
     ("stream_tests", "line_rate_random", "min", None),
+    ("stream_tests", "line_rate_random", "mid", None),
     ("stream_tests", "backpressure_release", "min", None),
     ("stream_tests", "tvalid_gap", "min", None),
     ("stream_tests", "reset_mid_traffic", "min", None),
@@ -34,6 +36,8 @@ CASES = [
     ("size_tests", "size_limits", "max", None),
     ("exposure_tests", "feedback_full_rate", "min", None),
     ("exposure_tests", "fill_order_sweep", "min", None),
+    ("exposure_tests", "fill_price_credit", "min", None),
+    ("exposure_tests", "closed_order_release", "min", None),
     ("order_tests", "order_lifecycle", "min", None),
     ("order_tests", "duplicate_in_pipeline", "min", None),
     ("order_tests", "replace_vs_executed", "min", None),
