@@ -557,7 +557,11 @@ class Scoreboard:
         if op == msg.OP_SWAP:
             self.last_swap = cycle
         if op in (msg.OP_READ, msg.OP_SNAPSHOT):
-            if words is None:
+            if op == msg.OP_READ and status in (msg.STATUS_BAD_COMMAND, msg.STATUS_BAD_INDEX):
+                self.tbl_data = [0] * 8
+                self.tbl_known = [True] * 8
+                self.tbl_mask = [msg.MASK32] * 8
+            elif words is None:
                 self.tbl_known = [False] * 8
                 if status == msg.STATUS_NOT_FOUND:
                     self.tbl_zero_ok = True

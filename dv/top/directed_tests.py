@@ -550,3 +550,58 @@ async def table_read_unused_words(dut):
 
     await tb.read_state(config)
     tb.finish()
+
+
+async def refused_read(tb, table, index, command=None):
+    """Fill TBL_DATA with a marker, issue a read that is refused and return its status and words."""
+    await tb.set_window(index, 0)
+    for word in range(8):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, 0xC3C30000 + 16 * table + word)
+    tb.tbl_data = [None] * 8
+    status = await tb.command(command if command is not None else msg.table_command(msg.OP_READ, table))
+    words = [await tb.read(msg.REG_TBL_DATA + 4 * word) for word in range(8)]
+    tb.log.info("refused read of table %d entry %d: status %d, words %s", table, index, status,
+                [hex(w) for w in words])
+    return status, words
+
+
+@cocotb.test()
+async def refused_read_data(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=94)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Move the feedback number of session 1 off its reset value
+    book = ExchangeOrder(client.send(client.new(1, 1, msg.BUY, 30, 10)))
+    await tb.drain()
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+
+    # Read the feedback sequence table past its end
+    for index in (tb.num_sessions, tb.num_sessions + 1, 0xFFFF):
+        status, words = await refused_read(tb, msg.TBL_FEEDBACK_SEQ, index)
+        assert status == msg.STATUS_BAD_INDEX, f"feedback sequence read of {index} returned status {status}"
+        assert words == [0] * 8, f"feedback sequence read of {index} left TBL_DATA {[hex(w) for w in words]}"
+
+    # Check that a good read still returns the entry
+    value = await read_entry(tb, msg.TBL_FEEDBACK_SEQ, 1)
+    assert value == 2, f"feedback sequence of session 1 reads {value} after one frame"
+
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def refused_command_data(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=95)
+
+    # Read a table code that does not exist
+    command = msg.table_command(msg.OP_READ, 12)
+    status, words = await refused_read(tb, 12, 1, command)
+    assert status == msg.STATUS_BAD_COMMAND, f"read of table 12 returned status {status}"
+    assert words == [0] * 8, f"read of table 12 left TBL_DATA {[hex(w) for w in words]}"
+
+    await tb.read_state(config)
+    tb.finish()

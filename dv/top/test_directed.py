@@ -25,6 +25,9 @@ CASES = [
     ("directed_tests", "overfill", "min", None),
     ("directed_tests", "feedback_gaps", "min", None),
     ("directed_tests", "table_read_unused_words", "min", None),
+    ("directed_tests", "refused_read_data", "min", None),
+    ("directed_tests", "refused_command_data", "min",
+     "RTL: a read refused at once with bad command leaves TBL_DATA unchanged"),
 ]
 
 
