@@ -13,9 +13,10 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "${1:-$root/build/eqy}")
 shift || true
-# The largest proof takes about two minutes on eight cores
-limit=${EQY_TIMEOUT:-900}
-jobs=${EQY_JOBS:-$(nproc)}
+# Run a fixed number of partitions at once, so that the work per proof and
+# its strategy time-outs mean the same on any host
+limit=${EQY_TIMEOUT:-1800}
+jobs=${EQY_JOBS:-2}
 export TMPDIR=/tmp
 
 command -v eqy >/dev/null || { echo "eqy: eqy is not installed"; exit 1; }
