@@ -6,9 +6,11 @@ half of them control lines, choose each line's fault from a fixed operator
 list, and append the rows to dv/mutants.tsv. Existing rows are kept; later
 draws only add rows.
 
-run: apply each row enabled for CI to a copy of rtl/, build and run the
-row's test on it, and report killed or survived. A copy that does not build
-is reported as such and counts as neither.
+run: check that every row is enabled, proved equivalent by a named eqy
+configuration or waived with a reason, then apply each row enabled for CI to
+a copy of rtl/, build and run the row's test on it, and report killed or
+survived. A copy that does not build, a crash and a time-out count as
+neither, and fail the run.
 """
 
 import argparse
@@ -25,7 +27,13 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
-FIELDS = ["id", "unit", "class", "file", "old", "new", "test", "in_ci"]
+FIELDS = ["id", "unit", "class", "file", "old", "new", "test", "in_ci", "note"]
+HEADER = (
+    "# Deliberate test bugs. Each row is applied only to a copy of rtl/ by scripts/mutants.py or\n"
+    "# formal/eqy/mutate.py, never to the design itself.\n"
+)
+# A mutant whose test runs longer than this counts as not killed
+TEST_LIMIT = 1800
 
 UNITS = ["ingress", "framer", "ref", "chk", "exp", "ord", "fb", "egress", "ctl"]
 
@@ -108,12 +116,16 @@ def mutate(text, seed):
 def read_table():
     if not TABLE.exists():
         return []
-    with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    for row in rows:
+        row["note"] = row.get("note") or ""
+    return rows
 
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
+        handle.write(HEADER)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -144,6 +156,7 @@ def draw(args):
                 "new": new,
                 "test": default_test(unit),
                 "in_ci": "no",
+                "note": args.note,
             }
         )
         print(f"mutant {next_id}: {unit} {kind} {path} ({operator})")
@@ -159,8 +172,32 @@ def default_test(unit):
     return "dv/top/test_top.py -k min"
 
 
+def check_table(rows):
+    """Return the rows that no CI target covers: not enabled, not proved equivalent, not waived."""
+    uncovered = []
+    waived = [row["id"] for row in rows if row["in_ci"] == "waived"]
+    for row in rows:
+        if row["in_ci"] == "yes":
+            continue
+        if row["in_ci"] == "waived" and row["note"]:
+            continue
+        proofs = row["test"].split()[1:] if row["test"].startswith("equivalent:") else []
+        if proofs and all((ROOT / proof).is_file() for proof in proofs):
+            continue
+        uncovered.append(row["id"])
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived ({','.join(waived)}), at most two may be")
+        uncovered += waived
+    return uncovered
+
+
 def run(args):
-    rows = [row for row in read_table() if args.all or row["in_ci"] == "yes"]
+    table = read_table()
+    uncovered = [] if args.ids or args.all else check_table(table)
+    if uncovered:
+        print("mutants: rows neither enabled, proved equivalent nor waived with a reason: " + ",".join(uncovered))
+        return 1
+    rows = [row for row in table if args.all or row["in_ci"] == "yes"]
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
@@ -174,12 +211,12 @@ def run(args):
         results = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
     killed = sum(1 for r in results.values() if r == "killed")
     survived = [i for i, r in results.items() if r == "survived"]
-    broken = [i for i, r in results.items() if r in ("gone", "no-build")]
-    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not run of {len(rows)}")
+    broken = [i for i, r in results.items() if r not in ("killed", "survived")]
+    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not decided of {len(rows)}")
     if survived:
         print("mutants: survived " + ",".join(survived))
     if broken:
-        print("mutants: line gone or no build " + ",".join(broken))
+        print("mutants: line gone, no build, error or timeout " + ",".join(broken))
     return 1 if survived or broken else 0
 
 
@@ -208,14 +245,29 @@ def run_one(row):
         print(f"mutant {row['id']}: does not build")
         return "no-build"
     print(f"mutant {row['id']}: {row['unit']} {row['file']} running {row['test']}", flush=True)
-    test = subprocess.run(
-        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + shlex.split(row["test"]),
-        cwd=ROOT,
-        env=env,
-        capture_output=True,
-        text=True,
-    )
-    verdict = "killed" if test.returncode == 1 else ("survived" if test.returncode == 0 else "no-build")
+    try:
+        test = subprocess.run(
+            [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + shlex.split(row["test"]),
+            cwd=ROOT,
+            env=env,
+            capture_output=True,
+            text=True,
+            timeout=TEST_LIMIT,
+        )
+    except subprocess.TimeoutExpired:
+        print(f"mutant {row['id']}: timeout after {TEST_LIMIT} s")
+        return "timeout"
+
+    # Only a failing cocotb test is a kill; a build error or a crash is not
+    log = work / "pytest.log"
+    log.write_text(test.stdout + test.stderr)
+    if test.returncode == 0:
+        verdict = "survived"
+    elif test.returncode == 1 and "cocotb tests failed" in test.stdout:
+        verdict = "killed"
+    else:
+        verdict = "error"
+        print(f"mutant {row['id']}: pytest exit {test.returncode} without a failing cocotb test, see {log}")
     print(f"mutant {row['id']}: {verdict}")
     return verdict
 
@@ -226,6 +278,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=20261220)
+    p_draw.add_argument("--note", default="", help="note for every drawn row, such as the rows it replaces")
     p_run = sub.add_parser("run")
     p_run.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
     p_run.add_argument("--ids", default="")

@@ -22,8 +22,8 @@ def main():
     args = parser.parse_args()
 
     # Find the row
-    with TABLE.open() as handle:
-        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    rows = {row["id"]: row for row in csv.DictReader(lines, delimiter="\t")}
     row = rows.get(args.id)
     if row is None:
         print(f"eqy: mutant {args.id} is not in {TABLE.relative_to(ROOT)}")
