@@ -34,6 +34,8 @@ HEADER = (
 )
 # A mutant whose test runs longer than this counts as not killed
 TEST_LIMIT = 1800
+# The regression summary of cocotb, showing a failed test
+COCOTB_FAIL = re.compile(r"\*\* TESTS=\d+ PASS=\d+ FAIL=[1-9]")
 
 UNITS = ["ingress", "framer", "ref", "chk", "exp", "ord", "fb", "egress", "ctl"]
 
@@ -139,7 +141,9 @@ def draw(args):
     for unit, kind, path, text in pool:
         encoded[f"{path}\x1f{text}"] = (unit, kind, path, text)
     picked = []
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+    control = args.count // 2 if args.control is None else args.control
+    data = args.count - control if args.data is None else args.data
+    for kind, count in (("control", control), ("data", data)):
         keys = [k for k, v in encoded.items() if v[1] == kind]
         picked += shuf(keys, count, args.seed + len(rows) + (kind == "data"))
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
@@ -263,7 +267,7 @@ def run_one(row):
     log.write_text(test.stdout + test.stderr)
     if test.returncode == 0:
         verdict = "survived"
-    elif test.returncode == 1 and "cocotb tests failed" in test.stdout:
+    elif test.returncode == 1 and COCOTB_FAIL.search(test.stdout):
         verdict = "killed"
     else:
         verdict = "error"
@@ -278,6 +282,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=20261220)
+    p_draw.add_argument("--control", type=int, help="control rows to draw (default: half of --count)")
+    p_draw.add_argument("--data", type=int, help="data rows to draw (default: the rest of --count)")
     p_draw.add_argument("--note", default="", help="note for every drawn row, such as the rows it replaces")
     p_run = sub.add_parser("run")
     p_run.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")

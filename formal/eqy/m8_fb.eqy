@@ -1,5 +1,5 @@
 # Frame late flag in the feedback path
-# control 28
+# control 9
 
 # ptr_fb and ptr_ingress hold the only two framers, so mutant 8 is proved on
 # each of them. The framer is flattened into ptr_fb, where nothing reads
