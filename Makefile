@@ -38,12 +38,13 @@ model:
 mutants:
 	python3 scripts/mutants.py run
 
-# Prove the formal properties at small sizes (outside CI)
+# Prove the formal properties at small sizes and the surviving mutants equivalent
 formal:
 	scripts/formal.sh build/formal
+	scripts/eqy.sh build/eqy
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:

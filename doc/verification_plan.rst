@@ -29,7 +29,8 @@ You run the top-level suite with pytest from the repository root:
 checkers of ``dv/sva`` through ``dv/common/runner.py``, once per size, and
 runs one cocotb test per pytest item. Each build has its own directory under
 ``build/``: the maximum sizes (1,024 sessions, 16,384 instruments, 32,768
-orders, the default) and the minimum sizes (64, 1,024 and 4,096). The sizes
+orders, the default), the intermediate sizes (256, 4,096 and 16,384) and the
+minimum sizes (64, 1,024 and 4,096). The sizes
 are passed to the test as plusargs, so the model always knows the build it
 runs against. Assertions are on and the design starts from random register
 and memory contents. Every test uses a fixed seed.
@@ -236,7 +237,7 @@ last column names the design-review concern that the test is there to catch.
        exactly ``c24``
      -
    * - ``line_rate_random``
-     - min
+     - min and mid
      - 300 random requests at one frame every 8 cycles with both outputs
        ready (every admission gap must be 8), then 300 more with random
        backpressure on both outputs. New, cancel and replace, with bad
@@ -318,6 +319,21 @@ last column names the design-review concern that the test is there to catch.
        the order's ``c0``. Whether the order is accepted follows the fill
        increase rule
      - A fill at a better price applied after an order's credit check
+   * - ``fill_price_credit``
+     - min
+     - Three orders filled in full at a price other than their own (better
+       and worse, buy and sell), then on each account an order for exactly
+       the credit left and one of notional 1. Only the fill price decides
+       which of the two passes the credit check
+     - Executed notional taken at the order's price instead of the fill's
+   * - ``closed_order_release``
+     - min
+     - Orders closed by a fill or by the exchange's own cancel-ack while a
+       cancel or replace is pending, then answered by a cancel-ack, a
+       replace-ack that reopens the order, a replace-ack right behind the
+       closing fill, an exchange reject of the replace and an overfill. The
+       credit left on each account is then spent exactly
+     - A closed order releasing what it held a second time
    * - ``order_lifecycle``
      - min
      - New, ack, partial fill, cancel and cancel-ack. New, ack, replace,
@@ -453,6 +469,93 @@ microarchitecture document.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``refused_read_data[min]``
+     - Feedback sequence reads past the end of the table complete with bad
+       index and leave ``TBL_DATA`` zero over a marker the host wrote
+   * - ``refused_command_data[min]``
+     - A read of an unknown table code completes with bad command and
+       leaves ``TBL_DATA`` zero (expected to fail, see the README)
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task in ``formal/`` and then the eqy
+proofs of the equivalent mutants. The harnesses are small, so a proof can
+finish: two or four sessions, four free slots, and free inputs where the rest
+of the gate would drive them, with assumptions only for the rules that
+``ptr_top`` guarantees (admission spacing, one open host request, a stalled
+beat holding ``tlast`` and ``tkeep``). The properties are those of
+``dv/sva/ptr_formal_props.sv``, and the bind files of ``dv/sva`` attach the
+same modules to ``ptr_ingress``, ``ptr_chk``, ``ptr_egress``,
+``ptr_exp_exposure`` and ``ptr_ord_free`` in every simulation, top-level and
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine and bound
+     - Properties
+   * - ``ptr_chk prove``
+     - abc pdr, unbounded
+     - Every slot gets exactly one outcome 16 cycles later, of its kind and
+       buffer; ops and commits belong to message slots; forward if and only
+       if accepted
+   * - ``ptr_ingress prove``
+     - abc pdr, unbounded
+     - Admission in read cycles only, 8 cycles apart, within the backlog
+       rule, after init; every first beat on ``s_ord`` starts one slot
+   * - ``ptr_egress prove``, ``cancel``
+     - abc pdr, unbounded
+     - Nothing sent without an outcome, eight beats per message, the
+       backlog counts beats, every generated-cancel outcome has a queued
+       cancel
+   * - ``ptr_egress order``
+     - abc bmc3, 48 cycles
+     - Messages leave each stream in commit order
+   * - ``ptr_egress timing``
+     - abc bmc3, 72 cycles
+     - First beat at ``c24`` after a ready window, and the backlog drains
+       within 34 quiet ready cycles
+   * - ``ptr_exposure prove``
+     - smtbmc bitwuzla, k-induction at depth 4
+     - Every op sees the last earlier result on its entry, the credit check
+       works on that value, and each result is its change applied once
+   * - ``ptr_free bmc``
+     - smtbmc bitwuzla, 40 cycles
+     - No slot handed out while in use, no freed slot refused, every slot
+       free, in use or reported lost
+   * - ``cover`` of each harness
+     - smtbmc yices, 24 to 60 cycles
+     - The harness reaches full streams, generated cancels, forwarding and
+       a full free list
+
+Each process of a task may use 240 s of CPU time (``FORMAL_CPU_LIMIT``), so
+a verdict does not depend on the host. Two tasks run at once
+(``FORMAL_JOBS``), and eqy proves two partitions at once (``EQY_JOBS``). A
+task that fails, reaches a limit or ends without a status fails the target.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that are
+applied only to copies of ``rtl/``, half of them in control logic. A row is
+covered in CI in one of three ways:
+
+* ``in_ci`` is ``yes``: ``make mutants`` applies it, builds the copy and runs
+  the named test, which must fail in cocotb. A build error, a crash or a
+  run past 30 minutes counts as a failure of the target, not as a kill.
+* The test column names ``formal/eqy`` configurations: ``make formal``
+  proves the mutant equivalent, and a killed control row in the same setup
+  must be told apart.
+* ``in_ci`` is ``waived``: the note gives the reason. At most two rows may
+  be waived.
+
+``make mutants`` fails when a row is covered in none of these ways. A row
+leaves the table only when its line is gone or no longer builds; a row
+whose line moved verbatim to another file keeps its id with the new file.
+``scripts/mutants.py draw`` adds rows in place of those that left, and the
+note column names the row each one replaced.
 
 Not yet covered
 ---------------
