@@ -23,6 +23,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -210,13 +211,15 @@ def run(args):
         return 0
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     print(f"mutants: {len(rows)} rows, {jobs} at a time", flush=True)
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         verdicts = pool.map(run_one, rows)
         results = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
     killed = sum(1 for r in results.values() if r == "killed")
     survived = [i for i, r in results.items() if r == "survived"]
     broken = [i for i, r in results.items() if r not in ("killed", "survived")]
-    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not decided of {len(rows)}")
+    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not decided of {len(rows)} "
+          f"in {time.monotonic() - start:.0f} s")
     if survived:
         print("mutants: survived " + ",".join(survived))
     if broken:
@@ -225,6 +228,13 @@ def run(args):
 
 
 def run_one(row):
+    start = time.monotonic()
+    verdict = run_copy(row)
+    print(f"mutant {row['id']}: {verdict} after {time.monotonic() - start:.0f} s", flush=True)
+    return verdict
+
+
+def run_copy(row):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -272,7 +282,6 @@ def run_one(row):
     else:
         verdict = "error"
         print(f"mutant {row['id']}: pytest exit {test.returncode} without a failing cocotb test, see {log}")
-    print(f"mutant {row['id']}: {verdict}")
     return verdict
 
 
