@@ -535,6 +535,9 @@ a verdict does not depend on the host. Two tasks run at once
 (``FORMAL_JOBS``), and eqy proves two partitions at once (``EQY_JOBS``). A
 task that fails, reaches a limit or ends without a status fails the target.
 
+The 13 SymbiYosys tasks use about 500 s of CPU time in all. The slowest are
+``ptr_exposure prove`` (117 s) and ``ptr_free bmc`` (109 s).
+
 Mutants
 -------
 
