@@ -53,7 +53,8 @@ Units
    * - ``ptr_ord``
      - order key table, order data table, free-slot list, age queue
      - Key lookup, duplicate detection, insert, update, delete, feedback
-       match, age timer, walker and mass cancel
+       match, age timer, walker and mass cancel, host read, invalidate and
+       clear way
    * - ``ptr_fb``
      - feedback sequence table, feedback multiplier
      - Frames and parses ``s_fb``, session lookup, increase, match and
@@ -129,7 +130,8 @@ Order timeline
      - Decision; tables commit with it
    * - c17
      - ``out_*``
-     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``
+     - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``, with the
+       session's account for the sequence error events
    * - c23
      - 
      - Egress loads the first output beat
@@ -190,7 +192,9 @@ Reference lookups (``ptr_ref``)
 
 ``ses_*`` is valid in ``c4`` (``ses_valid`` pulses). ``ses_account`` is the
 account field of the entry, and an entry whose account is at or above
-``NUM_SESSIONS`` is reported not enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
+``NUM_SESSIONS`` is reported not enabled. ``ses_account_ok`` is set when the
+entry read without an uncorrectable error and its account is below
+``NUM_SESSIONS``, whether or not it is enabled. ``ses_interval`` and ``ses_burst`` are the throttle interval and burst. ``lim_*`` is valid
 in ``c7`` and holds the instrument entry (with ``ins_in_range`` for the index
 check) and the account entry of the session's account. Every ``*_error`` is
 an uncorrectable error in that entry.
@@ -276,7 +280,8 @@ Host table ops (``ptr_ctl`` to every unit)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``host_req_valid`` pulses for one cycle with the table, operation, index,
-key and data. Only the unit that owns the table takes it; it holds it in a
+key and data. Only the unit that owns the table takes it (``ptr_ord`` takes
+the order and the order-key tables); it holds it in a
 one-entry register, runs it through the table's pipeline at the lowest
 priority, and pulses ``host_rsp_valid`` with ``host_rsp_status`` and
 ``host_rsp_data``. ``ptr_ctl`` issues no other request until the response.
@@ -285,17 +290,30 @@ A swap is sent with the table code of any reference table and answered by
 
 Table ownership: session, instrument and account (``ptr_ref``); inbound
 sequence (``ptr_ingress``); throttle (``ptr_chk``); exposure and position
-(``ptr_exp``); order (``ptr_ord``); feedback sequence (``ptr_fb``); exchange
-and client sequence (``ptr_egress``).
+(``ptr_exp``); order and order key (``ptr_ord``); feedback sequence
+(``ptr_fb``); exchange and client sequence (``ptr_egress``).
+
+An invalidate in ``ptr_ord`` reads the data slot for its key, looks the key
+up, then deletes through the lookup record like a feedback match. A clear
+way looks up the named bucket in the auxiliary record and then issues one
+data op, which reads the slot the way named at issue. At X1 it takes the
+slot from the way as the record shows it then, after every older key write.
+A way changed since the issue was changed by one of the two ops ahead, so
+the entry of its new slot is in a forwarding register. At X2 the record
+writes the way empty, and the data op writes the slot empty and frees it
+when the entry was valid.
 
 Faults (every unit to ``ptr_ctl``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit drives one ``fault`` bus: valid, global, cause, table, account and
-entry fields (``PTR_FAULT_*`` in the definitions header), valid for one cycle
-per event. A unit that can raise two events in one cycle queues them. The
-cause ``ECC_SINGLE`` is only counted; every other cause is logged and sets
-reject-new of the account, or of the global scope when the global bit is set.
+Each unit drives one ``fault`` bus: valid, global, word count, cause, table,
+account and entry fields (``PTR_FAULT_*`` in the definitions header), valid
+for one cycle per event. A unit that can raise two events in one cycle
+queues them. One read raises at most one ECC event, whatever the number of
+words it corrected, and the word count of an ``ECC_SINGLE`` event says how
+many. That cause is only counted, and ``CNT_ECC_SINGLE`` adds the word
+count. Every other cause is logged and sets reject-new of the account, or of
+the global scope when the global bit is set.
 ``ptr_ctl`` sets the reject-new bit in the cycle after the event.
 
 Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
@@ -445,6 +463,38 @@ one with new check bits, so that each uncorrectable entry is reported once.
 A message access in that cycle takes the port and the write-back is dropped,
 and the scrubber finds the error again on its next pass.
 
+An error found by a message read is reported with the account of that
+message, and one found by a scrub or host read with the global bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Account of a message read
+     - Event leaves
+   * - Inbound sequence
+     - ``ses_account`` in ``c4``, global when ``ses_account_ok`` is clear
+     - ``c5``
+   * - Feedback sequence
+     - The frame's session lookup (a frame with a bad session never reads
+       the table)
+     - Three cycles after the read
+   * - Exchange and client sequence
+     - ``out_account`` in ``c17``, global when ``out_account_ok`` is clear;
+       for a generated cancel the order's account from the cancel queue
+     - ``c20`` or later, through a four-entry queue per table
+
+A message read and a scrub or host read can meet on one entry in adjacent
+cycles, before either writes it back. The engine marks a read of the same
+unwritten word as the read before it, and when that read already found the
+error, the later read raises no event. Each bad word is then reported once,
+by whichever read decoded it first.
+
+``ptr_ingress`` waits for the session entry, so its event leaves one cycle
+after the decode. Its order events then fall in odd cycles and its scrub
+events, raised one cycle after the scrub check, in even cycles, and the two
+share one fault register.
+
 Scrub
 -----
 
@@ -472,6 +522,16 @@ default sizes stays far inside 2^20 cycles under full traffic.
    * - Free-slot list, age queue
      - One word every 16 cycles, in idle RAM cycles; a double-bit error in a
        live word is written back as a lost marker that the head skips
+
+The reference tables store a reported uncorrectable session or account
+word as a marker: the encoding of 0x6C3A95E1 with check bits 0 and 1
+inverted. It decodes as a double-bit error, and scrub, copy and host reads
+compare every word with it and report only other uncorrectable words. A
+copy that reports an error in its source entry queues a repair of that
+entry, which rewrites it as the marker. The queue holds four entries, and a
+copy read issues only while a slot is free for it, so no repair is lost.
+The scrubber skips both banks while a copy runs, because the copy reads
+every source entry and rewrites every shadow one.
 
 ``make scrub`` measures the time to correct an error planted at the end of
 every table and bank at the default sizes.

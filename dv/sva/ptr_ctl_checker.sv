@@ -61,7 +61,7 @@ module ptr_ctl_checker #(
     case (host_req_table)
       `PTR_TBL_SESSION, `PTR_TBL_INSTRUMENT, `PTR_TBL_ACCOUNT: request_owner[`PTR_U_REF] = 1'b1;
       `PTR_TBL_EXPOSURE, `PTR_TBL_POSITION: request_owner[`PTR_U_EXP] = 1'b1;
-      `PTR_TBL_ORDER: request_owner[`PTR_U_ORD] = 1'b1;
+      `PTR_TBL_ORDER, `PTR_TBL_ORDER_KEY: request_owner[`PTR_U_ORD] = 1'b1;
       `PTR_TBL_IN_SEQ: request_owner[`PTR_U_INGRESS] = 1'b1;
       `PTR_TBL_FB_SEQ: request_owner[`PTR_U_FB] = 1'b1;
       `PTR_TBL_THROTTLE: request_owner[`PTR_U_CHK] = 1'b1;

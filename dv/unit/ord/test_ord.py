@@ -19,6 +19,7 @@ SOURCES = [
     RTL / "ptr_ord_record.v",
     RTL / "ptr_ord_check.v",
     RTL / "ptr_ord_update.v",
+    RTL / "ptr_ord_report.v",
     RTL / "ptr_ord_pipe.v",
     RTL / "ptr_ord_scrub.v",
     RTL / "ptr_ord_free.v",
@@ -54,6 +55,8 @@ CORE_TESTS = [
     "test_reset_in_traffic",
     "test_age_lost",
     "test_list_scrub",
+    "test_clear_way",
+    "test_clear_way_race",
 ]
 
 SIZES = {
