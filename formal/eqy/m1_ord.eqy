@@ -58,6 +58,9 @@ gold-nomatch u_ord.host_keyed
 gold-nomatch u_ord.host_read
 gold-nomatch u_ord.host_slot
 gold-nomatch u_ord.host_issue
+gold-nomatch u_ord.host_lookup
+gold-nomatch u_ord.u_host.host_lookup
+gold-nomatch u_ord.u_host.host_issue
 gold-nomatch u_ord.issue_op
 gold-nomatch u_ord.u_pipe.issue_op
 gold-nomatch u_ord.u_pipe.issue_expected_slot
