@@ -17,6 +17,24 @@ module fakeram7_2048x39 (
   // zero. A flop-built ptr_ram holds word A in <ram>.g_flop.mem[A].
   reg [38:0] mem[0:2047]  /*verilator public_flat_rw*/;
 
+  // Fill with garbage on request
+  // Icarus starts every word at X, where the real macro powers up with
+  // arbitrary bits. A gate-level run passes +ram_random to load random words
+  // instead, so that X-pessimism on reads of unwritten words stays out of it.
+  integer fill_index;
+  // Only 39 of the 64 random bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] fill_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  initial begin
+    if ($test$plusargs("ram_random")) begin
+      for (fill_index = 0; fill_index < 2048; fill_index = fill_index + 1) begin
+        fill_word = {$random, $random};
+        mem[fill_index] = fill_word[38:0];
+      end
+    end
+  end
+
   // Write or read one word
   always @(posedge clk) begin
     if (ce_in) begin
