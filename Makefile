@@ -5,8 +5,10 @@ RTL_LIST ?= rtl/ptr.f
 MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
+GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
+GLS_TIMEOUT ?= 4h
 
-.PHONY: lint elab test scrub model ci synth mutants formal
+.PHONY: lint elab test scrub model ci synth mutants formal gls
 
 # Lint the default and minimum-size builds
 lint:
@@ -19,7 +21,7 @@ elab:
 
 # Run every unit and top-level test; tests sharing a build stay on one worker
 test:
-	python3 -m pytest -v -n auto --dist loadgroup -m "not slow" dv
+	python3 -m pytest -v -n auto --dist loadgroup -m "not slow and not gls" dv
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
 scrub:
@@ -43,3 +45,8 @@ ci: lint test elab mutants
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:
 	scripts/synth.sh build/syn
+
+# Synthesize the minimum sizes and simulate the netlist in Icarus (outside CI)
+gls:
+	scripts/synth.sh build/gls/syn "$(GLS_SIZES)"
+	timeout $(GLS_TIMEOUT) python3 -m pytest -v -n 3 --durations=0 -m gls dv/gls

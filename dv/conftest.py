@@ -17,6 +17,7 @@ def build_group(item):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long measurement, run by its own make target")
+    config.addinivalue_line("markers", "gls: gate-level simulation of a synthesized netlist, run by make gls")
 
 
 def pytest_collection_modifyitems(config, items):
