@@ -13,13 +13,19 @@ mkdir -p "$build"
 cd "$build"
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$(nproc)")
+
+# Keep the eight units as modules, to count cells per unit
+flow+=(PTR_KEEP_UNITS=1)
 if [ -n "$params" ]; then
   flow+=(VERILOG_TOP_PARAMS="$params")
 fi
 
 # Synthesize
 echo "synth: yosys through the flow in $build"
-"${flow[@]}" synth 2>&1 | tee synth.log | grep -E "^(Log|1_)|Error|ERROR" || true
+status=0
+"${flow[@]}" synth >synth.log 2>&1 || status=$?
+grep -E "^(Log|1_)|Error|ERROR" synth.log || true
+[ "$status" -eq 0 ] || { echo "synth: the flow failed, see $build/synth.log"; exit 1; }
 netlist=results/asap7/ptr/base/1_2_yosys.v
 [ -s "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
 

@@ -34,3 +34,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
+
+# Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
+# count cells per unit. The front end names each module after its instance.
+ifeq ($(PTR_KEEP_UNITS),1)
+export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
+endif

@@ -11,16 +11,31 @@ def main():
     stat = stat_path.read_text()
     timing = timing_path.read_text()
 
-    # Count cells and macros of the flattened top
+    # Count cells and macros of the whole design
+    # With units kept as modules, the last section holds the totals.
     number = r"[\d.]+(?:E[+-]\d+)?"
-    cells = re.findall(rf"^\s+(\d+)\s+{number}\s+cells\s*$", stat, re.M)
-    macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fakeram\S*\s*$", stat, re.M))
+    total = stat.split("=== design hierarchy ===")[-1]
+    cells = re.findall(rf"^\s+(\d+)\s+{number}\s+cells\s*$", total, re.M)
+    macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fakeram\S*\s*$", total, re.M))
     area = re.findall(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", stat)
     unbuffered = re.search(r"== unbuffered netlist\s*\nworst slack max (\S+)", timing)
     buffered = timing.split("== worst slack per path group", 1)[-1]
     slack = re.search(r"^worst slack max (\S+)", buffered, re.M)
     tns = re.search(r"^tns max (\S+)", buffered, re.M)
-    missing = [name for name, value in (("cell count", cells), ("worst slack", slack), ("tns", tns)) if not value]
+
+    # Count cells per unit, including its submodules
+    units = {}
+    if "=== design hierarchy ===" in stat:
+        tree = stat.split("=== design hierarchy ===")[1].split("\n\n")[1]
+        for line in tree.splitlines():
+            match = re.match(rf"^\s+(\d+)\s+(?:{number}\s+)?ptr_([a-z]+)\$ptr_top\.u_[a-z]+\s*$", line)
+            if match:
+                units[match.group(2)] = int(match.group(1))
+    missing = [
+        name
+        for name, value in (("cell count", cells), ("cells per unit", units), ("worst slack", slack), ("tns", tns))
+        if not value
+    ]
     if missing:
         print("synth report: missing " + ", ".join(missing))
         return 1
@@ -29,6 +44,11 @@ def main():
     print(f"macros: {macros}")
     if area:
         print(f"area (um^2): {area[-1]}")
+    top_cells = int(cells[-1]) - sum(units.values())
+    print("cells per unit, largest first:")
+    for unit, count in sorted(units.items(), key=lambda item: -item[1]):
+        print(f"  ptr_{unit}: {count}")
+    print(f"  ptr_top glue: {top_cells}")
     if unbuffered:
         print(f"worst setup slack at WC before buffering (ps): {unbuffered.group(1)}")
     print(f"worst setup slack at WC after fan-out buffering (ps): {slack.group(1)}")
@@ -41,7 +61,7 @@ def main():
     failing = timing.split("== failing endpoints", 1)[-1] if "== failing endpoints" in timing else ""
     per_unit = {}
     for line in failing.splitlines():
-        match = re.match(r"^(u_[a-z]+)\.\S+.*\s(-[\d.]+) \(VIOLATED\)", line)
+        match = re.match(r"^(u_[a-z]+)[./]\S+.*\s(-[\d.]+) \(VIOLATED\)", line)
         if match:
             unit, value = match.group(1), float(match.group(2))
             count, worst = per_unit.get(unit, (0, 0.0))
