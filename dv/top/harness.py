@@ -215,7 +215,10 @@ class Harness:
                 self.reset_cycles += 1
                 self.partial = {}
                 stalled = {"m_exch": None, "m_client": None}
-                if self.reset_cycles > 1:
+                # The edge at time zero comes with the first write of rst_n, and a
+                # gate-level model leaves it at X, so idle outputs are checked from
+                # the third edge on.
+                if self.reset_cycles > 2:
                     for name in ("s_ord", "s_fb"):
                         if int(streams[name][1].value):
                             self.fail_now(f"{name}_tready high in reset")
