@@ -454,6 +454,42 @@ microarchitecture document.
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
 
+Gate-level simulation
+---------------------
+
+``make gls`` synthesizes ``ptr_top`` at the minimum sizes with
+``scripts/synth.sh``, then simulates the netlist in Icarus with the ASAP7
+cell models (``*RVT*.v`` and ``empty.v`` from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place) and the SRAM
+model of ``dv/macros``. It runs outside CI. The netlist and the logs stay in
+``build/gls``.
+
+Icarus starts every flop of the netlist at X. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_reset[x]``
+     - ``dv/gls/ptr_gls_reset_tb.v`` holds ``rst_n`` low for 8 cycles with
+       every input idle and both outputs ready. From the second reset edge
+       until 256 cycles after ``s_ord_tready`` rises at the end of the init
+       sweep, ``s_ord_tready``, ``s_fb_tready``, ``m_exch_tvalid``,
+       ``m_client_tvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``
+       must be 0 or 1 in every cycle. The SRAM macros also start at X.
+   * - ``test_reset[random]``
+     - The same, with every SRAM word loaded with random bits
+       (``+ram_random``), as the real macro powers up with garbage
+   * - ``test_netlist[smoke_tests-smoke]``
+     - The top-level ``smoke`` test through the cocotb harness on Icarus,
+       checked against the model, with random SRAM contents. It uses no
+       backdoor path, so it runs on the netlist unchanged. Any X on a
+       port that the monitor samples fails it.
+
+``test_reset[x]`` passes with the macros at X because the init sweep writes
+every SRAM word before the first lookup.
+
 Not yet covered
 ---------------
 
