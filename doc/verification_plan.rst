@@ -150,7 +150,9 @@ and logs that it did. This happens for these cases:
   may be zero (as the layout says of every other byte) or 64 and 1, provided
   one reading is used throughout;
 * a position entry whose quantities are all zero, which may read as not found
-  or as an entry of zeros.
+  or as an entry of zeros;
+* table error for any request while an order-key way holds an uncorrectable
+  error, because the model does not know which bucket a key maps to.
 
 The ``m_exch`` and ``m_client`` sequence numbers are stamped in the order the
 frames are seen on each stream, because generated cancels may fall between
@@ -397,6 +399,16 @@ exact count, and a restore may write back only what the host read. Errors
 are planted by flipping stored bits at the backdoor paths of the
 microarchitecture document.
 
+The model also keeps what a planted error does to a sequence entry. The test
+gives it the number that a reader will take from the entry (two flipped check
+bits leave the stored number, a flipped data bit changes it), and the model
+applies the rules of the specification to the first message that reads the
+entry, or to the scrubber when the test sees the entry rewritten. For the
+order table, the test locates a key way and a data slot by reading the key
+and data RAMs before and after it enters an order, and tells the model. The
+model then predicts reads of that data slot and the effect of clearing that
+way.
+
 .. list-table::
    :header-rows: 1
 
@@ -419,8 +431,16 @@ microarchitecture document.
      - Unanswered requests put the account into reject-new within 16 cycles
        of their timeout; answered ones never expire
    * - ``ecc_count_per_word[min]``
-     - Errors in sibling key or position banks each counted (expected to
-       fail, see the README)
+     - Errors at one index of sibling key or position banks, corrected by
+       one read, each counted in ``CNT_ECC_SINGLE``
+   * - ``ref_poison_logged_once[min]``
+     - Double-bit errors in a session entry (both banks) and an account
+       entry (shadow bank): one log entry and count each from the scrubber
+       over four measured passes under traffic, none from host reads or
+       from the swap that copies the account entry poisoned, table error
+       for orders that read them, and a host write and swap that clear them.
+       Then an error planted just before a swap, logged once and poisoned in
+       both banks
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``
@@ -438,9 +458,8 @@ microarchitecture document.
        before an ack
    * - ``scrub_period[max]``
      - One error at the end of every table and bank, ``m_client`` held and
-       feedback at full rate; every error corrected within 2^20 cycles.
-       Run by ``make scrub``, outside CI (expected to fail on its error
-       count, see the README)
+       feedback at full rate; every error corrected within 2^20 cycles and
+       counted once. Run by ``make scrub``, outside CI
    * - ``irq_status[min]``
      - ``IRQ_STATUS`` write-one-to-clear, ``irq`` as the OR of enabled bits,
        error log cause, table, global bit and pop
@@ -453,6 +472,38 @@ microarchitecture document.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``seq_error_inbound[min]``
+     - Double-bit error in one session's inbound sequence entry while three
+       other accounts trade at line rate. The next frame of the session is
+       rejected with table error and does not advance the number, its
+       account goes into reject-new and the others keep trading. The log
+       entry holds cause 0x02, table 6, the session and the account. The
+       account is then recovered by a rewrite of the entry, a restore and a
+       clear
+   * - ``seq_error_feedback[min]``
+     - The same for the feedback sequence entry, read by an ack that is
+       still applied, with a session reset in the recovery
+   * - ``seq_error_outbound[min]``, ``seq_error_outbound_client[min]``
+     - The same for the exchange and client sequence entries, read by a
+       forward and by a collar reject. The error flips one data bit, so the
+       outcome must carry the number as read and the entry then holds that
+       number plus one
+   * - ``seq_error_scrub[min]``
+     - One error in each of the four sequence tables on sessions with no
+       traffic. The scrubber rewrites each entry with its data as read, the
+       global scope goes into reject-new with four global log entries, and a
+       global clear lets the traffic through again
+   * - ``clear_way_under_traffic[min]``
+     - Double-bit error in the client order ID word of an occupied key way
+       under traffic. A cancel of the order gets table error, the global
+       scope goes into reject-new and the log names table 11 with the bank
+       and bucket. Clear way returns 4 and leaves the way empty, an empty
+       way returns 0, and an index past the table or a way above 3 returns
+       2. A fill of the deleted order is unmatched, its data slot reads as
+       not valid and its open exposure stays. A second way, with its slot
+       number word poisoned, clears with a free slot lost entry and leaves
+       its order in the data slot. After recovery, new orders of both
+       sessions take the two client order IDs again
 
 Gate-level simulation
 ---------------------
@@ -502,7 +553,15 @@ The following are not exercised by any top-level test:
 * the order-table fill on the maximum build (32,768 orders would take about
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
-  predict;
+  predict, except the slots that ``clear_way_under_traffic`` locates;
+* a clear way racing an order or feedback on the same bucket, between the
+  ``TBL_CMD`` write and the busy bit clearing (the ord unit tests cover it);
+* an uncorrectable session entry or an account field at or above
+  ``NUM_SESSIONS`` when a sequence entry error is found, which takes the
+  global scope;
+* a sequence entry error read by a generated cancel. Under traffic the walker
+  can take thousands of cycles to send the first cancel, so the scrubber
+  would find a planted error first;
 * ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
   done interrupt;
 * session reset and host writes to live tables while traffic is in flight

@@ -57,6 +57,7 @@ module ptr_ord_eqy #(
     output wire mc_done,
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
+    output wire [SESSION_W-1:0] gc_push_account,
     output wire [`PTR_CLORD_W-1:0] gc_push_clord,
     output wire [INSTR_W-1:0] gc_push_instrument,
     output wire gc_push_side,
@@ -95,6 +96,7 @@ module ptr_ord_eqy #(
   wire ord_mc_done;
   wire ord_gc_push_valid;
   wire [SESSION_W-1:0] ord_gc_push_session;
+  wire [SESSION_W-1:0] ord_gc_push_account;
   wire [`PTR_CLORD_W-1:0] ord_gc_push_clord;
   wire [INSTR_W-1:0] ord_gc_push_instrument;
   wire ord_gc_push_side;
@@ -125,6 +127,7 @@ module ptr_ord_eqy #(
   reg mc_done_reg;
   reg gc_push_valid_reg;
   reg [SESSION_W-1:0] gc_push_session_reg;
+  reg [SESSION_W-1:0] gc_push_account_reg;
   reg [`PTR_CLORD_W-1:0] gc_push_clord_reg;
   reg [INSTR_W-1:0] gc_push_instrument_reg;
   reg gc_push_side_reg;
@@ -204,6 +207,7 @@ module ptr_ord_eqy #(
       .mc_done(ord_mc_done),
       .gc_push_valid(ord_gc_push_valid),
       .gc_push_session(ord_gc_push_session),
+      .gc_push_account(ord_gc_push_account),
       .gc_push_clord(ord_gc_push_clord),
       .gc_push_instrument(ord_gc_push_instrument),
       .gc_push_side(ord_gc_push_side),
@@ -245,6 +249,7 @@ module ptr_ord_eqy #(
     mc_done_reg <= ord_mc_done;
     gc_push_valid_reg <= ord_gc_push_valid;
     gc_push_session_reg <= ord_gc_push_session;
+    gc_push_account_reg <= ord_gc_push_account;
     gc_push_clord_reg <= ord_gc_push_clord;
     gc_push_instrument_reg <= ord_gc_push_instrument;
     gc_push_side_reg <= ord_gc_push_side;
@@ -276,6 +281,7 @@ module ptr_ord_eqy #(
   assign mc_done = mc_done_reg;
   assign gc_push_valid = gc_push_valid_reg;
   assign gc_push_session = gc_push_session_reg;
+  assign gc_push_account = gc_push_account_reg;
   assign gc_push_clord = gc_push_clord_reg;
   assign gc_push_instrument = gc_push_instrument_reg;
   assign gc_push_side = gc_push_side_reg;

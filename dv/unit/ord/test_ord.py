@@ -19,10 +19,16 @@ SOURCES = [
     RTL / "ptr_ord_record.v",
     RTL / "ptr_ord_check.v",
     RTL / "ptr_ord_update.v",
+    RTL / "ptr_ord_report.v",
     RTL / "ptr_ord_pipe.v",
+    RTL / "ptr_ord_scrub.v",
     RTL / "ptr_ord_free.v",
     RTL / "ptr_ord_age.v",
     RTL / "ptr_ord_faults.v",
+    RTL / "ptr_ord_track.v",
+    RTL / "ptr_ord_host.v",
+    RTL / "ptr_ord_walk.v",
+    RTL / "ptr_ord_key_errors.v",
     RTL / "ptr_ord.v",
     DV / "sva" / "ptr_ord_checker.sv",
     DV / "sva" / "bind_ord.sv",
@@ -48,6 +54,8 @@ CORE_TESTS = [
     "test_reset_in_traffic",
     "test_age_lost",
     "test_list_scrub",
+    "test_clear_way",
+    "test_clear_way_race",
 ]
 
 SIZES = {
