@@ -48,7 +48,7 @@ def main():
     print("cells per unit, largest first:")
     for unit, count in sorted(units.items(), key=lambda item: -item[1]):
         print(f"  ptr_{unit}: {count}")
-    print(f"  ptr_top glue: {top_cells}")
+    print(f"  ptr_top outside the units: {top_cells}")
     if unbuffered:
         print(f"worst setup slack at WC before buffering (ps): {unbuffered.group(1)}")
     print(f"worst setup slack at WC after fan-out buffering (ps): {slack.group(1)}")
