@@ -46,6 +46,7 @@ def run_logged(command, log_path, timeout):
         )
         for line in process.stdout:
             log.write(line)
+            log.flush()
             lines.append(line)
             # The cell models draw one "sorry" per unsupported path condition
             if "sorry:" not in line:
