@@ -7,8 +7,10 @@ MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 MID_SIZES ?= -GNUM_SESSIONS=256 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=16384
 ELAB_LOG ?= build/elab/yosys.log
 JOBS ?= auto
+GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
+GLS_TIMEOUT ?= 4h
 
-.PHONY: lint elab test coverage scrub model ci synth mutants formal
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls
 
 # Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
@@ -25,13 +27,13 @@ elab:
 
 # Run every unit and top-level test; tests sharing a build stay on one worker
 test:
-	python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow" dv
+	python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
 
 # Run the same tests on models built with coverage, then merge and check the floors
 coverage:
 	rm -rf build/cov/data
-	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow" dv
-	python3 scripts/coverage.py --marker "not slow" build/cov
+	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
+	python3 scripts/coverage.py --marker "not slow and not gls" build/cov
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
 scrub:
@@ -56,3 +58,8 @@ ci: lint coverage elab mutants formal
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:
 	scripts/synth.sh build/syn
+
+# Synthesize the minimum sizes and simulate the netlist in Icarus (outside CI)
+gls:
+	scripts/synth.sh build/gls/syn "$(GLS_SIZES)"
+	timeout $(GLS_TIMEOUT) python3 -m pytest -v -n 3 --durations=0 -m gls dv/gls
