@@ -1,6 +1,8 @@
-# OpenROAD flow configuration for ptr_top on ASAP7
+# OpenROAD flow configuration for ptr_top and its units on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = ptr_top
+
+# Lay out one unit by setting DESIGN_NAME, for example DESIGN_NAME=ptr_chk
+export DESIGN_NAME ?= ptr_top
 export DESIGN_NICKNAME = ptr
 
 export PTR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -8,8 +10,9 @@ export VERILOG_FILES = $(addprefix $(PTR_ROOT)/,$(filter rtl/%.v,$(shell cat $(P
 export VERILOG_INCLUDE_DIRS = $(PTR_ROOT)/rtl
 export SDC_FILE = $(PTR_ROOT)/syn/constraint.sdc
 
-# Reduced sizes for layout runs are passed here, for example
+# Reduced sizes are passed here, for example
 # VERILOG_TOP_PARAMS = NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
+# (give only the parameters that DESIGN_NAME declares)
 export VERILOG_TOP_PARAMS ?=
 
 # SRAM macros behind ptr_ram
@@ -29,8 +32,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
+
+# Repair hold with 20 ps to spare, so that detailed routing does not bring
+# back a violation that repair left at exactly zero
+export HOLD_SLACK_MARGIN = 20
+
+# Report slack per corner after the final extraction
+export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl
