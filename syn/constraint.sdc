@@ -32,6 +32,21 @@ set chip_output_min 50
 set reset_input_max 600
 set reset_input_min 50
 
+# Count every port budget from the clock at this unit's own flops. One
+# balanced tree clocks every unit, so a neighbour launches and captures at the
+# same insertion delay as this unit, and the clock pin of one flop stands for
+# it. Before clock tree synthesis the arrival there is zero.
+set reference_pin ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq ""} {
+  error "constraint.sdc: no flop to reference the port budgets to"
+}
+
 set budget_rules {}
 proc budget {patterns input_max input_min output_max output_min} {
   lappend ::budget_rules [list $patterns $input_max $input_min $output_max $output_min]
@@ -96,12 +111,12 @@ foreach rule $budget_rules {
     set inputs [get_ports -quiet $pattern -filter "direction == input"]
     set outputs [get_ports -quiet $pattern -filter "direction == output"]
     if {[llength $inputs]} {
-      set_input_delay -max $input_max -clock clk $inputs
-      set_input_delay -min $input_min -clock clk $inputs
+      set_input_delay -max $input_max -clock clk -reference_pin $reference_pin $inputs
+      set_input_delay -min $input_min -clock clk -reference_pin $reference_pin $inputs
     }
     if {[llength $outputs]} {
-      set_output_delay -max $output_max -clock clk $outputs
-      set_output_delay -min $output_min -clock clk $outputs
+      set_output_delay -max $output_max -clock clk -reference_pin $reference_pin $outputs
+      set_output_delay -min $output_min -clock clk -reference_pin $reference_pin $outputs
     }
   }
 }
