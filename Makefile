@@ -5,8 +5,9 @@ RTL_LIST ?= rtl/ptr.f
 MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 ELAB_LOG ?= build/elab/yosys.log
+PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
 
-.PHONY: lint elab test scrub model ci synth mutants formal
+.PHONY: lint elab test scrub model ci synth mutants formal pnr
 
 # Lint the default and minimum-size builds
 lint:
@@ -43,3 +44,7 @@ ci: lint test elab mutants
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:
 	scripts/synth.sh build/syn
+
+# Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
+pnr:
+	scripts/pnr.sh build/pnr $(PNR_UNITS)
