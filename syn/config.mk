@@ -38,9 +38,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 
-# Repair hold with 20 ps to spare, so that detailed routing does not bring
-# back a violation that repair left at exactly zero
-export HOLD_SLACK_MARGIN = 20
+# Repair hold with 5 ps to spare, so that detailed routing does not bring
+# back a violation that repair left at exactly zero. A larger margin runs
+# into the resizer's limit on inserted buffers (a fifth of the instances).
+export HOLD_SLACK_MARGIN = 5
 
 # Report slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl
