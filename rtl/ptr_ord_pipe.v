@@ -38,6 +38,10 @@ module ptr_ord_pipe #(
     output wire [2:0] check_record,
     input wire check_maybe,
     input wire check_full,
+    input wire check_way_valid,
+    input wire [SLOT_W-1:0] check_way_slot,
+    input wire check_way_lost,
+    input wire check_way_poison,
     input wire supply_valid,
     // Table check, X1
     output wire [`PTR_OST_W-1:0] ord_status,
@@ -71,6 +75,7 @@ module ptr_ord_pipe #(
     output wire host_deleted,
     output wire host_poison,
     output wire host_poison_key,
+    output wire host_way_poison,
     output wire [ENTRY_BITS-1:0] host_entry,
     // Match result, X2
     output wire mres_valid,
@@ -90,6 +95,7 @@ module ptr_ord_pipe #(
     // Generated cancel, the cycle after X2
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
+    output wire [SESSION_W-1:0] gc_push_account,
     output wire [`PTR_CLORD_W-1:0] gc_push_clord,
     output wire [INSTR_W-1:0] gc_push_instrument,
     output wire gc_push_side,
@@ -110,22 +116,18 @@ module ptr_ord_pipe #(
   localparam [2:0] OP_HOST_CHECK = 3'd3;
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
+  localparam [2:0] OP_HOST_CLEAR = 3'd6;
   localparam [2:0] RECORD_NONE = 3'd7;
 
   // Entry words and fields
   localparam W_STATE = 0;
   localparam W_CLORD = 1;
   localparam W_INSTRUMENT = 2;
-  localparam W_PRICE = 3;
-  localparam W_TOTAL = 4;
   localparam W_EXECUTED = 5;
-  localparam W_NEW_PRICE = 6;
-  localparam W_NEW_TOTAL = 7;
   localparam SESSION_LSB = 0;
   localparam VALID_BIT = 16;
   localparam CLOSED_BIT = 17;
   localparam PENDING_LSB = 18;
-  localparam SIDE_BIT = 20;
   localparam ACCOUNT_LSB = 21;
   localparam AGE_INDEX_LSB = 16;
 
@@ -163,11 +165,17 @@ module ptr_ord_pipe #(
   reg x2_applied_reg;
   reg x2_ok_reg;
   reg x2_corrected_reg;
+  reg [`PTR_FAULT_WORDS_W-1:0] x2_corrected_words_reg;
   reg [WORDS-1:0] x2_poison_reg;
   reg x2_candidate_reg;
   reg x2_walk_idle_reg;
   reg x2_walk_busy_reg;
   reg x2_host_match_reg;
+  reg x2_way_live_reg;
+  reg x2_way_lost_reg;
+  reg x2_way_poison_reg;
+  reg x2_state_ok_reg;
+  reg x2_age_ok_reg;
 
   // Results of the two ops ahead
   reg fa_we_reg;
@@ -179,16 +187,6 @@ module ptr_ord_pipe #(
   reg [SLOT_W-1:0] fb_slot_reg;
   reg [ENTRY_BITS-1:0] fb_entry_reg;
 
-  // Outputs held in registers
-  reg mres_valid_reg;
-  reg mres_found_reg;
-  reg mres_applied_reg;
-  reg mres_error_reg;
-  reg [ENTRY_BITS-1:0] mres_entry_reg;
-  reg gc_valid_reg;
-  reg [ENTRY_BITS-1:0] gc_entry_reg;
-  reg [`PTR_MC_SCOPE_W-1:0] gc_scope_reg;
-  reg [`PTR_FAULT_W-1:0] fault_reg;
 
   wire [DESC_W-1:0] issue_desc;
   wire ram_write;
@@ -297,6 +295,13 @@ module ptr_ord_pipe #(
   wire [SLOT_W-1:0] e_expected = e_desc_reg[D_EXPECTED+:SLOT_W];
   wire e_keyed = (e_op == OP_ORDER) || (e_op == OP_MATCH) || (e_op == OP_HOST_DELETE);
 
+  // A clear takes its slot from the way as it stands at X1. Any op that
+  // wrote that way since the clear issued has its entry in a forwarding
+  // register, so the merge below still finds the newest entry of the slot.
+  wire e_clear = (e_op == OP_HOST_CLEAR);
+  wire way_live = check_way_valid && !check_way_lost;
+  wire [SLOT_W-1:0] read_slot = e_clear ? check_way_slot : e_slot;
+
   // Check the entry of every source in parallel
   wire fa_key_match;
   wire fa_busy;
@@ -378,17 +383,27 @@ module ptr_ord_pipe #(
   // The slot compares run beside the key compares to keep ord_status short.
   wire fa_key = fa_we_reg && fa_insert_reg && e_keyed && fa_key_match;
   wire fb_key = fb_we_reg && fb_insert_reg && e_keyed && fb_key_match;
-  wire fa_same_read = (fa_slot_reg == e_slot);
-  wire fb_same_read = (fb_slot_reg == e_slot);
+  wire fa_same_read = (fa_slot_reg == read_slot);
+  wire fb_same_read = (fb_slot_reg == read_slot);
   wire fa_same_fb = (fa_slot_reg == fb_slot_reg);
   wire fa_hit = fa_we_reg && (fa_key || (fb_key ? fa_same_fb : fa_same_read));
   wire fb_hit = fb_we_reg && (fa_key ? fa_same_fb : (fb_key || fb_same_read));
   wire from_ram = !fa_hit && !fb_hit;
-  wire [SLOT_W-1:0] target = fa_key ? fa_slot_reg : fb_key ? fb_slot_reg : e_slot;
+  wire [SLOT_W-1:0] target = fa_key ? fa_slot_reg : fb_key ? fb_slot_reg : read_slot;
   wire [ENTRY_BITS-1:0] merged = fa_hit ? fa_entry_reg : fb_hit ? fb_entry_reg : e_data_reg;
   wire [WORDS-1:0] poison = from_ram ? e_double_reg : {WORDS{1'b0}};
   wire corrected = from_ram && (e_single_reg != {WORDS{1'b0}});
-  wire candidate = !e_keyed || e_hit || fa_key || fb_key;
+  reg [`PTR_FAULT_WORDS_W-1:0] corrected_words;
+
+  // Count the corrected words of the entry
+  always @(*) begin : count_words
+    integer count_word;
+    corrected_words = {`PTR_FAULT_WORDS_W{1'b0}};
+    for (count_word = 0; count_word < WORDS; count_word = count_word + 1) begin
+      corrected_words = corrected_words + {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, e_single_reg[count_word]};
+    end
+  end
+  wire candidate = e_clear ? way_live : (!e_keyed || e_hit || fa_key || fb_key);
 
   // Merged entry fields
   wire [WORD_W-1:0] m_state = merged[W_STATE*WORD_W+:WORD_W];
@@ -501,29 +516,17 @@ module ptr_ord_pipe #(
       x2_applied_reg <= applied;
       x2_ok_reg <= (status == `PTR_OST_OK) && !lookup_error;
       x2_corrected_reg <= corrected;
+      x2_corrected_words_reg <= corrected_words;
       x2_poison_reg <= poison;
       x2_candidate_reg <= candidate;
       x2_walk_idle_reg <= walk_idle;
       x2_walk_busy_reg <= walk_busy;
       x2_host_match_reg <= found && (target == e_expected);
-    end
-  end
-
-  // Return the match result, the entry as it was
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mres_valid_reg <= 1'b0;
-    end else begin
-      mres_valid_reg <= x1_active && (e_op == OP_MATCH);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x1_active && (e_op == OP_MATCH)) begin
-      mres_found_reg   <= found;
-      mres_applied_reg <= applied;
-      mres_error_reg   <= lookup_error;
-      mres_entry_reg   <= found ? merged : {ENTRY_BITS{1'b0}};
+      x2_way_live_reg <= e_clear && way_live;
+      x2_way_lost_reg <= e_clear && check_way_lost;
+      x2_way_poison_reg <= check_way_poison;
+      x2_state_ok_reg <= !poison[W_STATE];
+      x2_age_ok_reg <= !poison[W_STATE] && !poison[W_INSTRUMENT];
     end
   end
 
@@ -540,6 +543,7 @@ module ptr_ord_pipe #(
   wire [`PTR_PRICE_W-1:0] x2_price = x2_desc_reg[D_PRICE+:`PTR_PRICE_W];
   wire [`PTR_QTY_W-1:0] x2_quantity = x2_desc_reg[D_QUANTITY+:`PTR_QTY_W];
   wire [`PTR_MK_W-1:0] x2_match_kind = x2_desc_reg[D_MATCH_KIND+:`PTR_MK_W];
+  wire [SLOT_W-1:0] x2_expected = x2_desc_reg[D_EXPECTED+:SLOT_W];
 
   // X2 entry fields
   wire [WORD_W-1:0] x2_state = x2_entry_reg[W_STATE*WORD_W+:WORD_W];
@@ -552,6 +556,7 @@ module ptr_ord_pipe #(
   wire [SLOT_W-1:0] write_slot;
   wire insert;
   wire delete;
+  wire release_slot;
   wire take_slot;
   wire push_age;
   wire mark_age;
@@ -582,6 +587,9 @@ module ptr_ord_pipe #(
       .applied(x2_applied_reg),
       .match_kind(x2_match_kind),
       .host_match(x2_host_match_reg),
+      .clear_live(x2_way_live_reg),
+      .state_ok(x2_state_ok_reg),
+      .age_ok(x2_age_ok_reg),
       .walk_idle(x2_walk_idle_reg),
       .walk_busy(x2_walk_busy_reg),
       .mark_room(mark_room),
@@ -592,6 +600,7 @@ module ptr_ord_pipe #(
       .write_slot(write_slot),
       .insert(insert),
       .delete(delete),
+      .release_slot(release_slot),
       .take_slot(take_slot),
       .push_age(push_age),
       .mark_age(mark_age),
@@ -621,56 +630,13 @@ module ptr_ord_pipe #(
     end
   end
 
-  // Send the generated cancel of a marked order
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gc_valid_reg <= 1'b0;
-    end else begin
-      gc_valid_reg <= x2_active && gc_mark;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x2_active && gc_mark) begin
-      gc_entry_reg <= x2_entry_reg;
-      gc_scope_reg <= mc_scope;
-    end
-  end
-
-  // Raise the ECC event of the entry read
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fault_reg <= {`PTR_FAULT_W{1'b0}};
-    end else begin
-      fault_reg <= {`PTR_FAULT_W{1'b0}};
-      if (x2_active && x2_candidate_reg && (x2_poison_reg != {WORDS{1'b0}})) begin
-        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_DOUBLE;
-        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};
-        if (x2_op == OP_ORDER) begin
-          fault_reg[`PTR_FAULT_ACCOUNT] <= {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, x2_account};
-        end else if (!x2_poison_reg[W_STATE] && x2_state[VALID_BIT]) begin
-          fault_reg[`PTR_FAULT_ACCOUNT] <= {{(`PTR_ACCOUNT_W - SESSION_W) {1'b0}}, x2_owner};
-        end else begin
-          fault_reg[`PTR_FAULT_GLOBAL] <= 1'b1;
-        end
-      end else if (x2_active && x2_candidate_reg && x2_corrected_reg) begin
-        fault_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_reg[`PTR_FAULT_CAUSE] <= `PTR_CAUSE_ECC_SINGLE;
-        fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER;
-        fault_reg[`PTR_FAULT_ENTRY] <= {{(`PTR_FAULT_ENTRY_W - SLOT_W) {1'b0}}, x2_target_reg};
-      end
-    end
-  end
-
   // X2 results
   assign commit_record_valid = x2_active && (x2_record != RECORD_NONE);
   assign commit_record = x2_record;
   assign commit_insert = x2_active && insert;
   assign commit_delete = x2_active && delete;
   assign alloc = x2_active && take_slot;
-  assign free_valid = x2_active && delete;
+  assign free_valid = x2_active && (delete || release_slot);
   assign free_slot = x2_target_reg;
   assign age_push_valid = x2_active && push_age;
   assign age_push_account = (x2_op == OP_ORDER) ? x2_account : x2_owner;
@@ -679,36 +645,63 @@ module ptr_ord_pipe #(
   assign walk_done = x2_active && (x2_op == OP_WALK);
   assign walk_epoch = x2_desc_reg[D_EPOCH];
   assign walk_leftover = leftover;
-  assign host_done = x2_active && ((x2_op == OP_HOST_READ) || (x2_op == OP_HOST_CHECK) || (x2_op == OP_HOST_DELETE));
+  assign host_done = x2_active && ((x2_op == OP_HOST_READ) || (x2_op == OP_HOST_CHECK) || (x2_op == OP_HOST_DELETE) ||
+      (x2_op == OP_HOST_CLEAR));
   assign host_deleted = delete;
   assign host_poison = (x2_poison_reg != {WORDS{1'b0}});
   assign host_poison_key = x2_poison_reg[W_STATE] || x2_poison_reg[W_CLORD];
+  assign host_way_poison = x2_way_poison_reg;
   assign host_entry = x2_entry_reg;
 
-  // Match result fields
-  assign mres_valid = mres_valid_reg;
-  assign mres_found = mres_found_reg;
-  assign mres_applied = mres_applied_reg;
-  assign mres_error = mres_error_reg;
-  assign mres_account = mres_entry_reg[W_STATE*WORD_W+ACCOUNT_LSB+:SESSION_W];
-  assign mres_instrument = mres_entry_reg[W_INSTRUMENT*WORD_W+:INSTR_W];
-  assign mres_side = mres_entry_reg[W_STATE*WORD_W+SIDE_BIT];
-  assign mres_price = mres_entry_reg[W_PRICE*WORD_W+:WORD_W];
-  assign mres_quantity = mres_entry_reg[W_TOTAL*WORD_W+:WORD_W];
-  assign mres_executed = mres_entry_reg[W_EXECUTED*WORD_W+:WORD_W];
-  assign mres_pending = mres_entry_reg[W_STATE*WORD_W+PENDING_LSB+:`PTR_PEND_W];
-  assign mres_new_price = mres_entry_reg[W_NEW_PRICE*WORD_W+:WORD_W];
-  assign mres_new_quantity = mres_entry_reg[W_NEW_TOTAL*WORD_W+:WORD_W];
-  assign mres_closed = mres_entry_reg[W_STATE*WORD_W+CLOSED_BIT];
-
-  // Generated cancel fields
-  assign gc_push_valid = gc_valid_reg;
-  assign gc_push_session = gc_entry_reg[W_STATE*WORD_W+SESSION_LSB+:SESSION_W];
-  assign gc_push_clord = gc_entry_reg[W_CLORD*WORD_W+:WORD_W];
-  assign gc_push_instrument = gc_entry_reg[W_INSTRUMENT*WORD_W+:INSTR_W];
-  assign gc_push_side = gc_entry_reg[W_STATE*WORD_W+SIDE_BIT];
-  assign gc_push_scope = gc_scope_reg;
-
-  assign fault = fault_reg;
+  // Report match results, generated cancels and errors
+  ptr_ord_report #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .SESSION_W (SESSION_W),
+      .INSTR_W   (INSTR_W)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .match_valid(x1_active && (e_op == OP_MATCH)),
+      .match_found(found),
+      .match_applied(applied),
+      .match_error(lookup_error),
+      .match_entry(merged),
+      .mark_valid(x2_active && gc_mark),
+      .mark_entry(x2_entry_reg),
+      .mark_scope(mc_scope),
+      .event_valid(x2_active && x2_candidate_reg),
+      .event_poison(x2_poison_reg != {WORDS{1'b0}}),
+      .event_corrected(x2_corrected_reg),
+      .event_words(x2_corrected_words_reg),
+      .event_owner_known(!x2_poison_reg[W_STATE] && x2_state[VALID_BIT]),
+      .event_order(x2_op == OP_ORDER),
+      .event_account(x2_account),
+      .event_owner(x2_owner),
+      .event_slot(x2_target_reg),
+      .event_lost(x2_active && x2_way_lost_reg),
+      .event_index(x2_expected),
+      .mres_valid(mres_valid),
+      .mres_found(mres_found),
+      .mres_applied(mres_applied),
+      .mres_error(mres_error),
+      .mres_account(mres_account),
+      .mres_instrument(mres_instrument),
+      .mres_side(mres_side),
+      .mres_price(mres_price),
+      .mres_quantity(mres_quantity),
+      .mres_executed(mres_executed),
+      .mres_pending(mres_pending),
+      .mres_new_price(mres_new_price),
+      .mres_new_quantity(mres_new_quantity),
+      .mres_closed(mres_closed),
+      .gc_push_valid(gc_push_valid),
+      .gc_push_session(gc_push_session),
+      .gc_push_account(gc_push_account),
+      .gc_push_clord(gc_push_clord),
+      .gc_push_instrument(gc_push_instrument),
+      .gc_push_side(gc_push_side),
+      .gc_push_scope(gc_push_scope),
+      .fault(fault)
+  );
 
 endmodule

@@ -8,7 +8,9 @@ from harness import (
     GateConfig,
     Instrument,
     TestbenchError,
+    account_words,
     bring_up,
+    session_words,
     standard_config,
 )
 from model import messages as msg
@@ -79,6 +81,7 @@ class Backdoor:
 
     def __init__(self, dut):
         self.dut = dut
+        self.column_counts = {}
 
     def ram(self, path):
         handle = self.dut
@@ -108,12 +111,16 @@ class Backdoor:
             raise TestbenchError(f"backdoor: {path} keeps its words in flops that are not visible") from error
 
     def columns(self, path):
+        # Keep the count, because every failed probe logs a simulator warning
+        if path in self.column_counts:
+            return self.column_counts[path]
         ram = self.ram(path)
         count = 0
         while True:
             try:
                 ram.g_macro.g_row[0].g_col[count].u_macro
             except (AttributeError, IndexError):
+                self.column_counts[path] = count
                 return count
             count += 1
 
@@ -141,9 +148,11 @@ class Backdoor:
         handle.value = word ^ mask
         return word >> shift & CODE_MASK
 
-    def find_order(self, session, clord, slots):
+    def find_order(self, session, clord, slots, skip=()):
         """Data slot of an open order, found by its session and client order ID words."""
         for slot in range(slots):
+            if slot in skip:
+                continue
             head = self.peek(ORDER_DATA_RAM, slot, ORDER_SESSION_WORD) & DATA_MASK
             if head & 0x1FFFF != (1 << 16 | session):
                 continue
@@ -201,6 +210,7 @@ class FaultPlan:
         self.slack = {}
         self.poisoned = {}
         self.instrument_errors = {}
+        self.reference_errors = {}
         self.age_timeout = False
         self.live_snapshots = False
 
@@ -234,6 +244,16 @@ class FaultPlan:
 
         self.at(cycle, log)
 
+    def poison(self, table, index, start, end, banks):
+        """An uncorrectable session or account entry from start to end in key banks (1 active, 0 shadow)."""
+        self.reference_errors.setdefault((table, index), []).append((start, end, set(banks)))
+
+    def reference_poisoned(self, table, index, cycle, bank):
+        for start, end, banks in self.reference_errors.get((table, index), []):
+            if start <= cycle and (end is None or cycle <= end) and bank in banks:
+                return True
+        return False
+
     def allow(self, name, extra):
         """Let a counter or ERRLOG_STATUS read up to extra above the model's figure."""
         self.slack[name] = extra
@@ -251,11 +271,24 @@ class FaultModel(PtrModel):
         super().__init__(num_sessions, num_instruments, num_orders, log)
         self.plan = plan
 
+    def arrive(self, frame, c0):
+        # A frame whose own session entry is uncorrectable takes no sequence number
+        message = msg.decode(frame.data)
+        if self.frame_reason(frame) is None and self.plan.reference_poisoned(msg.TBL_SESSION, message.session,
+                                                                             c0 + 1, 1):
+            self.counters["CNT_ORD_RX"] = (self.counters["CNT_ORD_RX"] + 1) & msg.MASK32
+            return msg.TABLE_ERROR
+        return super().arrive(frame, c0)
+
     def check_order(self, message, c0, bank):
         reasons = super().check_order(message, c0, bank)
         if message.type not in (msg.NEW, msg.REPLACE):
             return reasons
         account = bank.session(message.session).account
+
+        # Reject on an uncorrectable account entry, read in c4
+        if self.plan.reference_poisoned(msg.TBL_ACCOUNT, account, c0 + 4, 1):
+            return [msg.TABLE_ERROR]
 
         # Reject on a poisoned exposure entry, read in c12, until the restore's busy bit clears
         for start, end in self.plan.poisoned.get(account, []):
@@ -320,6 +353,9 @@ class FaultScoreboard(Scoreboard):
         if not live:
             super().table_command(value, cycle)
             self.snapshot_read = None
+            if op == msg.OP_READ and self.plan.reference_poisoned(table, index, cycle, bank):
+                self.tbl_status = msg.STATUS_UNCORRECTABLE
+                self.tbl_known = [False] * 8
             if table == msg.TBL_INSTRUMENT and op == msg.OP_READ and bank == 1:
                 planted = self.plan.instrument_errors.get(index)
                 if planted is not None and cycle > planted[0]:
@@ -1137,13 +1173,827 @@ async def ecc_count_per_word(dut):
         plants = [await plant(tb, backdoor, *places[label], [tb.rng.randrange(CODE_BITS)]) for label in group]
         fixes = [await scrub_fix(tb, backdoor, planted, 1 << 20) for planted in plants]
         await tb.cycles(64)
-        for planted in plants:
-            plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        # Count each error once it reads back corrected, because the first
+        # plant can fall in the cycle of the read before it
+        for fixed in fixes:
+            plan.count(fixed, "CNT_ECC_SINGLE")
         after = await tb.read(counter_address("CNT_ECC_SINGLE"))
         counted.append(after - before)
         tb.log.info("%d errors in %s corrected by cycles %s; CNT_ECC_SINGLE rose by %d",
                     len(plants), ", ".join(group), fixes, after - before)
     expected = [len(group) for group in groups]
     assert counted == expected, f"CNT_ECC_SINGLE rose by {counted} for {expected} corrected errors"
+    await tb.read_state(config)
+    finish(tb, plan)
+
+
+# Sequence entry errors
+
+CAUSE_UNMATCHED = 0x04
+CAUSE_SLOT_LOST = 0x08
+
+SEQUENCE_RAMS = {
+    msg.TBL_INBOUND_SEQ: INBOUND_SEQ_RAM,
+    msg.TBL_FEEDBACK_SEQ: FEEDBACK_SEQ_RAM,
+    msg.TBL_EXCHANGE_SEQ: egress_seq_ram(0),
+    msg.TBL_CLIENT_SEQ: egress_seq_ram(1),
+}
+
+# Flip two check bits where the number must read back unchanged. The
+# outbound tables get a data bit instead of one of them, so that a stamp
+# shows the number as read.
+SEQUENCE_FLIPS = {
+    msg.TBL_INBOUND_SEQ: [33, 36],
+    msg.TBL_FEEDBACK_SEQ: [32, 37],
+    msg.TBL_EXCHANGE_SEQ: [4, 35],
+    msg.TBL_CLIENT_SEQ: [6, 34],
+}
+
+SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT = 6, 7, 3
+TRADING_SESSIONS = range(6)
+
+
+def sequence_config():
+    return standard_config(
+        sessions=8,
+        instruments=8,
+        instrument=lambda: Instrument(low=50, high=5000, max_quantity=500),
+        account=lambda: Account(max_notional=2_000_000),
+    )
+
+
+def outbound_count(tb, table, session):
+    """Frames of a session seen so far on the stream that a table numbers."""
+    stream = "m_exch" if table == msg.TBL_EXCHANGE_SEQ else "m_client"
+    return sum(1 for frame in tb.epoch.outputs[stream] if msg.decode(frame.data).session == session)
+
+
+def number_as_read(tb, backdoor, table, session, bits, expected):
+    """Number that a reader takes from a sequence entry after the planned flips.
+
+    The stored word of a table is its number or the number minus one, so the
+    offset is taken from the stored word and the number the testbench expects.
+    """
+    stored = backdoor.peek(SEQUENCE_RAMS[table], session, 0) & DATA_MASK
+    offset = (expected - stored) & DATA_MASK
+    if offset not in (0, 1):
+        raise TestbenchError(f"table {table} entry {session} stores {stored}, expected number {expected}")
+    flipped = stored
+    for bit in bits:
+        if bit < 32:
+            flipped ^= 1 << bit
+    return (flipped + offset) & DATA_MASK
+
+
+async def plant_sequence(tb, backdoor, plan, table, session, expected):
+    bits = SEQUENCE_FLIPS[table]
+    as_read = number_as_read(tb, backdoor, table, session, bits, expected)
+    planted = await plant(tb, backdoor, f"table {table} entry {session}", SEQUENCE_RAMS[table], session, 0, bits)
+    plan.at(planted.cycle, lambda board: board.model.plant_sequence_error(table, session, as_read))
+    tb.log.info("table %d entry of session %d reads as %d (expected number %d)", table, session, as_read, expected)
+    return planted, as_read
+
+
+class Checks:
+    """Failed expectations, logged as they occur and raised together at the end."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.failed = []
+
+    def expect(self, condition, text):
+        if not condition:
+            self.failed.append(text)
+            self.tb.log.error("check: %s", text)
+        return condition
+
+    def finish(self, plan):
+        try:
+            finish(self.tb, plan)
+        except AssertionError as error:
+            self.failed.append(str(error))
+        if self.failed:
+            raise AssertionError(f"{len(self.failed)} checks failed, first: {self.failed[0]}")
+
+
+async def first_beat(tb, stream, session, limit=400):
+    """Return once the first beat of a frame of the session has been taken on an input stream.
+
+    Errors are planted in that cycle, so that a scrubber pass is unlikely to
+    find them before the frame reads its entry.
+    """
+    start = tb.cycle
+    while True:
+        frame = tb.partial.get(stream)
+        if frame is not None and len(frame.beats) == 1 and frame.beats[0][0] >> 32 & 0xFFFF == session:
+            return frame.beats[0][3]
+        if tb.cycle - start > limit:
+            raise TestbenchError(f"no {stream} frame of session {session} within {limit} cycles")
+        await tb.cycle_event.wait()
+
+
+def first_set(reads):
+    return next((cycle for cycle, bit in reads if bit), None)
+
+
+async def restore_exposure(tb, account):
+    """Snapshot an exposure entry and restore it as read."""
+    status, words = await tb.table_read(msg.TBL_EXPOSURE, account, op=msg.OP_SNAPSHOT)
+    assert status == msg.STATUS_OK, f"snapshot of account {account} returned status {status}"
+    for word, value in enumerate(words):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+    tb.tbl_data = list(words)
+    status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+    assert status == msg.STATUS_OK, f"restore of account {account} returned status {status}"
+
+
+async def quiesce(tb, background, exchange):
+    await background.stop()
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain(limit=40_000)
+
+
+def outcome_since(tb, message, since):
+    """Outcome of a request sent after a cycle, told apart from earlier requests with its number or ID."""
+    for frame in tb.epoch.outputs["m_client"]:
+        data = frame.data
+        if frame.first > since and data[2] == msg.REJECT and data[22] == message.type \
+                and msg.decode(data).session == message.session and msg.field_u32(data, 24) == message.seq \
+                and msg.field_u32(data, 12) == message.clord:
+            return data[21]
+    for frame in tb.epoch.outputs["m_exch"]:
+        sent = msg.decode(frame.data)
+        if frame.first > since and not frame.generated \
+                and (sent.type, sent.session, sent.clord) == (message.type, message.session, message.clord):
+            return "forward"
+    return None
+
+
+async def wait_outcomes(tb, messages, since, limit=4000):
+    """Wait for the outcome of each request, with other traffic still running."""
+    start = tb.cycle
+    while any(outcome_since(tb, message, since) is None for message in messages):
+        if tb.cycle - start > limit:
+            raise TestbenchError(f"no outcome for {len(messages)} requests within {limit} cycles")
+        await tb.cycles(8)
+    return [outcome_since(tb, message, since) for message in messages]
+
+
+async def check_orders(tb, checks, client, sessions, expected, label, instrument=1):
+    since = tb.cycle
+    sent = [client.send(client.new(session, instrument, msg.BUY, 100, 5)) for session in sessions]
+    results = await wait_outcomes(tb, sent, since)
+    tb.log.info("%s: orders from sessions %s gave %s", label, list(sessions), results)
+    checks.expect(results == [expected] * len(sent), f"{label}: orders gave {results}, expected {expected}")
+
+
+async def sequence_error(dut, table, seed):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=seed)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    session, sibling, account = SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT
+    exchange = ManualExchange(tb, tb.rng, manual=(session, sibling), delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+
+    # Rest one order on the faulted session, left unacknowledged in the feedback case
+    resting = client.send(client.new(session, 7, msg.BUY, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(resting)
+    if table != msg.TBL_FEEDBACK_SEQ:
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+        await tb.drain()
+
+    # Start traffic on the other accounts
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+
+    # Send the message that reads the entry and plant the error as its first beat arrives
+    if table == msg.TBL_INBOUND_SEQ:
+        expected = client.next_seq(session)
+    elif table == msg.TBL_FEEDBACK_SEQ:
+        expected = exchange.seq.get(session, 1)
+    else:
+        expected = outbound_count(tb, table, session) + 1
+    since = tb.cycle
+    if table == msg.TBL_FEEDBACK_SEQ:
+        reader = exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW)
+        exchange.send(reader)
+    elif table == msg.TBL_CLIENT_SEQ:
+        # A collar reject leaves on m_client and advances the inbound number
+        reader = client.send(client.new(session, 7, msg.BUY, 9000, 5))
+    else:
+        reader = client.send(client.new(session, 7, msg.BUY, 100, 5), advance=table != msg.TBL_INBOUND_SEQ)
+    await first_beat(tb, "s_fb" if table == msg.TBL_FEEDBACK_SEQ else "s_ord", session)
+    planted, as_read = await plant_sequence(tb, backdoor, plan, table, session, expected)
+    await poll_until(tb, reject_new_address(account), planted.cycle + 120)
+
+    # Find the reading frame and when the account went into reject-new
+    frames = tb.epoch.feedback if table == msg.TBL_FEEDBACK_SEQ else tb.epoch.orders
+    frame = next(f for f in frames if f.first >= since and msg.decode(f.data).session == session)
+    start = frame.last if table == msg.TBL_FEEDBACK_SEQ else frame.first
+    reads = reject_new_reads(tb, account, planted.cycle)
+    set_at = first_set(reads)
+    tb.log.info("reading frame %s in cycle %d; REJECT_NEW first read set in cycle %s (%s cycles after)",
+                "last beat" if table == msg.TBL_FEEDBACK_SEQ else "c0", start, set_at,
+                None if set_at is None else set_at - start)
+    checks.expect(set_at is not None, f"account {account} not in reject-new after the table {table} error")
+    early = [cycle for cycle, bit in reads if bit and cycle < start]
+    checks.expect(not early, f"account {account} in reject-new in cycles {early[:4]}, before the reading frame")
+
+    # Check the outcome of the reading message
+    if table == msg.TBL_FEEDBACK_SEQ:
+        tb.log.info("feedback frame with sequence %d applied to an uncorrectable entry", reader.seq)
+    else:
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        wanted = {msg.TBL_INBOUND_SEQ: msg.TABLE_ERROR, msg.TBL_EXCHANGE_SEQ: "forward",
+                  msg.TBL_CLIENT_SEQ: msg.PRICE_COLLAR}[table]
+        tb.log.info("reading message gave %s, expected %s", result, wanted)
+        checks.expect(result == wanted, f"reading message gave {result}, expected {wanted}")
+    if table in (msg.TBL_EXCHANGE_SEQ, msg.TBL_CLIENT_SEQ):
+        stream = "m_exch" if table == msg.TBL_EXCHANGE_SEQ else "m_client"
+        stamped = [(f.first, msg.decode(f.data).seq) for f in tb.epoch.outputs[stream]
+                   if f.first > planted.cycle and msg.decode(f.data).session == session]
+        left = stamped[0][0] if stamped else None
+        stamped = [number for _, number in stamped]
+        tb.log.info("%s numbers of session %d after the error: %s; first beat in cycle %s, "
+                    "REJECT_NEW first read set %s cycles after it", stream, session, stamped, left,
+                    None if set_at is None or left is None else set_at - left)
+        checks.expect(stamped[:1] == [as_read],
+                      f"{stream} stamped {stamped[:1]}, expected the number as read {as_read}")
+
+    # Check that the account rejects new orders and the others still trade
+    await check_orders(tb, checks, client, (session, sibling), msg.REJECT_NEW, "faulted account")
+    await check_orders(tb, checks, client, (0, 2, 4), "forward", "other accounts")
+
+    # Check the log entry
+    entries = await read_log(tb)
+    found = [(cause, logged, scope, owner, index) for cause, logged, scope, owner, index, _ in entries]
+    checks.expect(found == [(CAUSE_UNCORRECTABLE, table, 0, account, session)], (
+        f"log entries {found}, expected cause 0x02 table {table} global 0 account {account} entry {session}"
+    ))
+    double = await tb.read(counter_address("CNT_ECC_DOUBLE"))
+    tb.log.info("CNT_ECC_DOUBLE %d after the error", double)
+
+    # Recover the account: arm, rewrite the entry, restore its exposure, clear
+    await quiesce(tb, background, exchange)
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    if table == msg.TBL_INBOUND_SEQ:
+        await tb.table_write(table, session, [client.next_seq(session)] + [0] * 7)
+    else:
+        await tb.write(msg.REG_SESSION_RESET, session)
+        await tb.wait_idle()
+        client.seq[session] = 1
+        exchange.seq[session] = 1
+    await restore_exposure(tb, account)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    checks.expect(refused == 0, f"clear of account {account} refused after the rewrite and restore")
+    await tb.cycles(40)
+    await check_orders(tb, checks, client, (session, sibling), "forward", "after the recovery")
+    await tb.drain()
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def seq_error_inbound(dut):
+    await sequence_error(dut, msg.TBL_INBOUND_SEQ, 91)
+
+
+@cocotb.test()
+async def seq_error_feedback(dut):
+    await sequence_error(dut, msg.TBL_FEEDBACK_SEQ, 92)
+
+
+@cocotb.test()
+async def seq_error_outbound(dut):
+    await sequence_error(dut, msg.TBL_EXCHANGE_SEQ, 93)
+
+
+@cocotb.test()
+async def seq_error_outbound_client(dut):
+    await sequence_error(dut, msg.TBL_CLIENT_SEQ, 94)
+
+
+@cocotb.test()
+async def seq_error_scrub(dut):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=95)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = ManualExchange(tb, tb.rng, delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+
+    # Plant one error in each table, on sessions that carry no traffic
+    quiet = {table: tb.num_sessions - 1 - number for number, table in enumerate(msg.SEQUENCE_TABLES)}
+    plants = {}
+    for table, session in quiet.items():
+        plants[table] = await plant_sequence(tb, backdoor, plan, table, session, 1)
+
+    # Wait for the scrubber to rewrite each entry with its data as read, polling STATUS meanwhile
+    limit = 3 * 64 * tb.num_sessions + 1000
+    first_plant = min(planted.cycle for planted, _ in plants.values())
+    watching = {"running": True}
+
+    async def watch_status():
+        while watching["running"]:
+            await tb.read(msg.REG_STATUS)
+
+    polling = cocotb.start_soon(watch_status())
+    fixes = await scrub_rewrites(tb, backdoor, [planted for planted, _ in plants.values()], limit)
+    await tb.cycles(24)
+    watching["running"] = False
+    await polling
+    status_reads = [(r.cycle, r.data >> 3 & 1) for r in tb.epoch.apb
+                    if not r.write and r.addr == msg.REG_STATUS and r.cycle >= first_plant]
+    set_at = first_set(status_reads)
+    first_fix = min((fix for fix in fixes if fix is not None), default=None)
+    tb.log.info("global reject-new first read set in cycle %s; first rewrite in cycle %s", set_at, first_fix)
+    if first_fix is not None:
+        checks.expect(set_at is not None and set_at <= first_fix + 18,
+                      f"global reject-new read set in cycle {set_at}, first rewrite in cycle {first_fix}")
+    for (table, (planted, _)), fix in zip(plants.items(), fixes):
+        if not checks.expect(fix is not None, f"table {table} entry {quiet[table]} not rewritten in {limit} cycles"):
+            fix = tb.cycle
+        plan.at(fix, lambda board, table=table, session=quiet[table], start=planted.cycle, fix=fix:
+                board.model.scrub_sequence_error(table, session, start, fix + 16))
+        tb.log.info("table %d entry %d rewritten in cycle %d, %d after the flip",
+                    table, quiet[table], fix, fix - planted.cycle)
+    await tb.cycles(40)
+    status = await tb.read(msg.REG_STATUS)
+    checks.expect(status & msg.STATUS_GLOBAL_REJECT_NEW, "scrubbed sequence errors did not set global reject-new")
+    await check_orders(tb, checks, client, (0, 3, 6), msg.REJECT_NEW, "in global reject-new")
+
+    # Check one log entry per table, each global and naming the session
+    entries = await read_log(tb)
+    found = sorted((cause, table, scope, index) for cause, table, scope, _, index, _ in entries)
+    wanted = sorted((CAUSE_UNCORRECTABLE, table, 1, session) for table, session in quiet.items())
+    checks.expect(found == wanted, f"log entries {found}, expected {wanted}")
+
+    # Clear global reject-new and trade again
+    await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+    checks.expect(refused == 0, "global clear refused after the scrubbed errors")
+    await tb.cycles(40)
+    await check_orders(tb, checks, client, (0, 3, 6), "forward", "after the global clear")
+    await quiesce(tb, background, exchange)
+    for table, session in quiet.items():
+        status, words = await tb.table_read(table, session, words=1)
+        tb.log.info("table %d entry %d reads %s after the scrub", table, session, words)
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+async def scrub_rewrites(tb, backdoor, plants, limit):
+    """Cycles in which planted double-bit errors are first rewritten."""
+    start = tb.cycle
+    stored = []
+    for planted in plants:
+        flipped = planted.original
+        for bit in planted.bits:
+            flipped ^= 1 << bit
+        stored.append(flipped)
+    fixes = [None] * len(plants)
+    while None in fixes and tb.cycle - start <= limit:
+        await tb.cycles(1)
+        for number, planted in enumerate(plants):
+            if fixes[number] is None and backdoor.peek(planted.path, planted.address, planted.column) != stored[number]:
+                fixes[number] = tb.cycle
+    return fixes
+
+
+# Order-key ways
+
+def key_image(tb, backdoor):
+    """Every stored code word of the order key table, by (bank, bucket, column)."""
+    image = {}
+    for bank in range(msg.KEY_BANKS):
+        path = key_ram(bank)
+        columns = backdoor.columns(path)
+        ram = backdoor.ram(path)
+        for bucket in range(tb.num_orders // 8):
+            row = ram.g_macro.g_row[bucket // MACRO_DEPTH]
+            for column in range(columns):
+                image[(bank, bucket, column)] = row.g_col[column].u_macro.mem[bucket % MACRO_DEPTH].value.to_unsigned()
+    return image
+
+
+def changed_ways(before, after):
+    """(bank, bucket, way) of every way whose words differ between two images."""
+    return sorted({(bank, bucket, column // 2) for (bank, bucket, column), word in after.items()
+                   if before[(bank, bucket, column)] != word})
+
+
+def way_index(tb, bank, bucket):
+    return bank * (tb.num_orders // 8) + bucket
+
+
+class KeyPlace:
+    """Where one order's key and data are stored, found by entering the order alone."""
+
+    def __init__(self, tb, backdoor, before, after, message):
+        ways = changed_ways(before, after)
+        if len(ways) != 1:
+            raise TestbenchError(f"entering order {message.session}/{message.clord} changed key ways {ways}")
+        self.bank, self.bucket, self.way = ways[0]
+        self.index = way_index(tb, self.bank, self.bucket)
+        self.slot = backdoor.find_order(message.session, message.clord, tb.num_orders)
+        self.words = [after[(self.bank, self.bucket, 2 * self.way + word)] for word in range(2)]
+        self.empty = [before[(self.bank, self.bucket, 2 * self.way + word)] for word in range(2)]
+        self.spare = next((way for way in range(msg.KEY_WAYS) if way != self.way and
+                           [after[(self.bank, self.bucket, 2 * way + word)] for word in range(2)] == self.empty),
+                          None)
+        clord_words = [word for word in range(2) if self.words[word] & DATA_MASK == message.clord]
+        if len(clord_words) != 1:
+            raise TestbenchError(f"no single key word holds client order ID {message.clord}: "
+                                 f"{[hex(word) for word in self.words]}")
+        self.clord_word = clord_words[0]
+        tb.log.info("order %d/%d: key in bank %d bucket %d way %d (index %d), data slot %d, key words %s",
+                    message.session, message.clord, self.bank, self.bucket, self.way, self.index, self.slot,
+                    [hex(word) for word in self.words])
+
+    def tell(self, plan, message):
+        index, way, slot, key = self.index, self.way, self.slot, (message.session, message.clord)
+        plan.at(0, lambda board: board.model.place_key(index, way, *key))
+        plan.at(0, lambda board: board.model.order_slots.__setitem__(slot, key))
+
+
+async def enter_located(tb, backdoor, client, exchange, session, side):
+    """Enter and acknowledge one order with no other traffic, and find its key way and data slot."""
+    before = key_image(tb, backdoor)
+    message = client.send(client.new(session, 7, side, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(message)
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    place = KeyPlace(tb, backdoor, before, key_image(tb, backdoor), message)
+    return message, book, place
+
+
+async def read_poisoned(tb, checks, backdoor, client, plan, place, session, message, slot_readable):
+    """Plant an error in a key way, read it with a cancel of its order and return the log entries."""
+    word = place.clord_word if slot_readable else 1 - place.clord_word
+    since = tb.cycle
+    cancel = client.send(client.cancel(session, message.clord))
+    await first_beat(tb, "s_ord", session)
+    planted = await plant(tb, backdoor, "order key way", key_ram(place.bank), place.bucket,
+                          2 * place.way + word, [3, 17])
+    plan.at(planted.cycle, lambda board: board.model.plant_key_error(place.index, place.way, slot_readable))
+    await poll_until(tb, msg.REG_STATUS, planted.cycle + 120)
+    reason = (await wait_outcomes(tb, [cancel], since))[0]
+    frame = next(f for f in tb.epoch.orders if f.first >= since and msg.decode(f.data).session == session)
+    status_reads = [(r.cycle, r.data >> 3 & 1) for r in tb.epoch.apb
+                    if not r.write and r.addr == msg.REG_STATUS and r.cycle >= planted.cycle]
+    set_at = first_set(status_reads)
+    tb.log.info("cancel c0 %d gave %s; global reject-new first read set in cycle %s (%s cycles after c0)",
+                frame.first, reason, set_at, None if set_at is None else set_at - frame.first)
+    checks.expect(reason == msg.TABLE_ERROR,
+                  f"cancel reading the poisoned way gave {reason}, expected table error")
+    checks.expect(set_at is not None, "global reject-new not set after the key error")
+    entries = await read_log(tb)
+    by_cancel = [entry for entry in entries
+                 if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == place.index
+                 and frame.first - 4 <= entry[5] <= frame.first + 44]
+    found = [entry[:5] for entry in entries]
+    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 global 1 entry {place.index} "
+                  "from the cancel")
+    return entries, by_cancel
+
+
+async def clear_way(tb, index, way):
+    await tb.set_window(index, way)
+    return await tb.command(msg.table_command(msg.OP_CLEAR_WAY, msg.TBL_ORDER_KEY))
+
+
+@cocotb.test()
+async def clear_way_under_traffic(dut):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=96)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    session, sibling, account = SEQUENCE_SESSION, SEQUENCE_SIBLING, SEQUENCE_ACCOUNT
+    exchange = ManualExchange(tb, tb.rng, manual=(session, sibling), delay=(4, 60), reject_new=0.05, fill=0.5)
+    requests = RandomRequests(client, subset(config, TRADING_SESSIONS, range(6)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+
+    # Enter the two target orders alone and find their key ways and data slots
+    target, book, place = await enter_located(tb, backdoor, client, exchange, session, msg.BUY)
+    second, second_book, second_place = await enter_located(tb, backdoor, client, exchange, sibling, msg.SELL)
+    place.tell(plan, target)
+    second_place.tell(plan, second)
+
+    # Poison the word that holds the client order ID, so the slot number stays readable
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+    entries, by_cancel = await read_poisoned(tb, checks, backdoor, client, plan, place, session, target, True)
+    walker = [entry for entry in entries if entry[2] and entry not in by_cancel]
+
+    # Clear the way under traffic, then an empty way and an index past the table
+    status = await clear_way(tb, place.index, place.way)
+    cleared = [backdoor.peek(key_ram(place.bank), place.bucket, 2 * place.way + word) for word in range(2)]
+    tb.log.info("clear way %d/%d: status %d, way now %s (empty ways hold %s)",
+                place.index, place.way, status, [hex(w) for w in cleared], [hex(w) for w in place.empty])
+    checks.expect(status == msg.STATUS_UNCORRECTABLE,
+                  f"clear of the poisoned way returned status {status}, expected 4")
+    checks.expect(cleared == place.empty, "cleared way does not read as an empty way")
+    if place.spare is not None:
+        status = await clear_way(tb, place.index, place.spare)
+        tb.log.info("clear of empty way %d/%d: status %d", place.index, place.spare, status)
+        checks.expect(status == msg.STATUS_OK, f"clear of an empty way returned status {status}")
+    outside = msg.KEY_BANKS * tb.num_orders // 8
+    for index, way in ((outside, 0), (place.index, msg.KEY_WAYS)):
+        status = await clear_way(tb, index, way)
+        tb.log.info("clear of index %d way %d: status %d", index, way, status)
+        checks.expect(status == msg.STATUS_BAD_INDEX,
+                      f"clear of index {index} way {way} returned status {status}, expected 2")
+
+    # Fill the deleted order, which must find no order
+    exchange.send(exchange.feedback(msg.FILL, book, price=100, quantity=5))
+    await tb.cycles(120)
+    entries = await read_log(tb)
+    found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
+    checks.expect((CAUSE_UNMATCHED, 0, account) in found,
+                  f"fill of the deleted order logged {found}, expected unmatched")
+    walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
+
+    # Poison the slot number word of the second way, so that its clear loses the slot
+    entries, by_cancel = await read_poisoned(tb, checks, backdoor, client, plan, second_place, sibling, second,
+                                             False)
+    walker += [entry for entry in entries if entry[2] and entry not in by_cancel]
+    status = await clear_way(tb, second_place.index, second_place.way)
+    tb.log.info("clear way %d/%d with its slot number unreadable: status %d",
+                second_place.index, second_place.way, status)
+    checks.expect(status == msg.STATUS_UNCORRECTABLE,
+                  f"clear of the way with an unreadable slot returned status {status}, expected 4")
+    exchange.send(exchange.feedback(msg.FILL, second_book, price=100, quantity=5))
+    await tb.cycles(120)
+    entries = await read_log(tb)
+    found = [(cause, scope, owner) for cause, _, scope, owner, _, _ in entries]
+    lost = [entry[:5] for entry in entries if entry[0] == CAUSE_SLOT_LOST]
+    checks.expect([(entry[1], entry[4]) for entry in lost] == [(msg.TBL_ORDER_KEY, second_place.index)],
+                  f"free slot lost entries {lost}, expected one with table 11 entry {second_place.index}")
+    checks.expect((CAUSE_UNMATCHED, 0, account) in found,
+                  f"fill of the order in the lost slot logged {found}, expected unmatched")
+    walker += [entry for entry in entries if entry[2] and entry[1] == msg.TBL_ORDER_KEY]
+    for entry in walker:
+        plan.fault("order key found by the walker", None, entry[5] - 24, entry[5] + 16)
+
+    # Stop traffic, check the data slot and bring the account back
+    await quiesce(tb, background, exchange)
+    status, words = await tb.table_read(msg.TBL_ORDER, place.slot)
+    tb.log.info("data slot %d after the clear: status %d, word 0 0x%08x",
+                place.slot, status, words[0] if words else 0)
+    checks.expect(status == msg.STATUS_OK and not words[0] >> 16 & 1,
+                  f"data slot {place.slot} read status {status}, or still valid after the clear")
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    await restore_exposure(tb, account)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    checks.expect(refused == 0, f"clear of account {account} refused after the restore")
+    await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+    checks.expect(refused == 0, "global clear refused")
+    await tb.cycles(40)
+
+    # Reuse both client order IDs under traffic and find where their keys went
+    background = Background(tb, client, requests)
+    before = key_image(tb, backdoor)
+    since = tb.cycle
+    reuses = [client.send(client.new(session, 7, msg.SELL, 120, 10, clord=target.clord)),
+              client.send(client.new(sibling, 7, msg.BUY, 110, 10, clord=second.clord))]
+    results = await wait_outcomes(tb, reuses, since)
+    tb.log.info("new orders reusing IDs %d and %d gave %s", target.clord, second.clord, results)
+    checks.expect(results == ["forward", "forward"], f"new orders reusing the deleted orders' IDs gave {results}")
+    await quiesce(tb, background, exchange)
+    tb.log.info("key ways changed while the IDs were reused: %s", changed_ways(before, key_image(tb, backdoor)))
+
+    # Find the new orders' data slots, passing over the lost slot that still holds the old order
+    moved = {}
+    for message in reuses:
+        if outcome_since(tb, message, since) == "forward":
+            slot = backdoor.find_order(message.session, message.clord, tb.num_orders, skip=(second_place.slot,))
+            moved[slot] = (message.session, message.clord)
+
+    def relocate(board):
+        board.model.order_slots = dict(moved)
+
+    plan.at(tb.cycle, relocate)
+    for message in reuses:
+        exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(message), kind=msg.KIND_NEW))
+    await tb.drain()
+    for slot in list(moved) + [second_place.slot]:
+        await tb.table_read(msg.TBL_ORDER, slot)
+    plan.allow("CNT_ECC_DOUBLE", 8)
+    plan.allow("CNT_FAULTS", 8)
+    plan.allow("ERRLOG_STATUS", 8)
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+async def measure_scrub_pass(tb, backdoor, plan, path, address):
+    """Cycles between two scrub corrections of one word, with the second error planted just after the first fix."""
+    fixes = []
+    for _ in range(2):
+        planted = await plant(tb, backdoor, "spare session entry", path, address, 0, [tb.rng.randrange(32)])
+        fixes.append(await scrub_fix(tb, backdoor, planted, 1 << 16))
+        plan.count(fixes[-1], "CNT_ECC_SINGLE")
+    return fixes[1] - fixes[0]
+
+
+@cocotb.test()
+async def ref_poison_logged_once(dut):
+    config = standard_config(
+        sessions=12,
+        instruments=8,
+        instrument=lambda: Instrument(low=50, high=5000, max_quantity=500),
+        account=lambda: Account(max_notional=2_000_000),
+    )
+    tb = await bring_up(dut, config, seed=81)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = ManualExchange(tb, tb.rng, delay=(4, 60), fill=0.5)
+    requests = RandomRequests(client, subset(config, range(8), range(8)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.05, replace=0.05, malformed=0.02)
+    poisoned_session, account, account_session, spare_session = 10, 4, 8, tb.num_sessions - 1
+    active = await active_bank(tb)
+    shadow = 1 - active
+    global_arm = msg.RECOVER_ARM | 1 << 2
+    global_clear = msg.RECOVER_CLEAR | 1 << 2
+
+    async def recover_global():
+        await recover_command(tb, global_arm)
+        refused = await recover_command(tb, global_clear)
+        assert refused == 0, "global clear after an arm was refused"
+
+    async def order(session, advance=True):
+        """Send one order and return its reason code or "forward", and its c0."""
+        seen = {stream: len(tb.epoch.outputs[stream]) for stream in ("m_exch", "m_client")}
+        message = client.send(client.new(session, 1, msg.BUY, 100, 5), advance=advance)
+        await tb.drain()
+        for frame in tb.epoch.outputs["m_client"][seen["m_client"]:]:
+            if frame.data[2] == msg.REJECT and msg.decode(frame.data).session == session:
+                return frame.data[21], tb.epoch.orders[-1].first
+        for frame in tb.epoch.outputs["m_exch"][seen["m_exch"]:]:
+            if not frame.generated and msg.decode(frame.data).clord == message.clord:
+                return "forward", tb.epoch.orders[-1].first
+        raise TestbenchError(f"no outcome for order {message.clord} of session {session}")
+
+    async def check_quiet(label, logged, double):
+        entries = await read_log(tb)
+        count = await tb.read(counter_address("CNT_ECC_DOUBLE"))
+        tb.log.info("%s: %d new log entries, CNT_ECC_DOUBLE %d", label, len(entries), count)
+        assert len(entries) == logged, f"{label}: {len(entries)} new log entries, expected {logged}: {entries}"
+        assert count == double, f"{label}: CNT_ECC_DOUBLE is {count}, expected {double}"
+        return entries
+
+    # Plant double-bit errors in the session entry in both banks and in the account entry of the shadow bank
+    targets = [
+        ("session entry, active bank", msg.TBL_SESSION, active, poisoned_session, 0, [3, 17]),
+        ("session entry, shadow bank", msg.TBL_SESSION, shadow, poisoned_session, 1, [0, 30]),
+        ("account entry, shadow bank", msg.TBL_ACCOUNT, shadow, account, 6, [8, 33]),
+    ]
+    plants = []
+    for label, table, bank, index, column, bits in targets:
+        name = "session" if table == msg.TBL_SESSION else "account"
+        plants.append(await plant(tb, backdoor, label, *reference_ram(name, bank, index), column, bits))
+
+    # Let the scrubber pass every entry three times, at one read every four cycles in each bank
+    await tb.cycles(3 * 8 * tb.num_sessions + 64)
+    entries = await check_quiet("after three scrub passes", 3, 3)
+    expected = sorted([(CAUSE_UNCORRECTABLE, msg.TBL_SESSION, 1, 0, poisoned_session)] * 2
+                      + [(CAUSE_UNCORRECTABLE, msg.TBL_ACCOUNT, 0, account, account)])
+    assert sorted(entry[:5] for entry in entries) == expected, f"log after three scrub passes: {entries}"
+    for cause, table, scope, owner, index, time in entries:
+        plan.count(time, "CNT_ECC_DOUBLE")
+        plan.fault(f"table {table} entry {index} found by the scrubber", None if scope else owner, time - 8,
+                   time + 24)
+    plan.poison(msg.TBL_SESSION, poisoned_session, plants[0].cycle, None, (0, 1))
+    plan.poison(msg.TBL_ACCOUNT, account, plants[2].cycle, None, (0,))
+    await recover_global()
+
+    # Run traffic on other sessions for several scrub passes
+    background = Background(tb, client, requests)
+    traffic_start = tb.cycle
+    spare_path, spare_address = reference_ram("session", active, spare_session)
+    scrub_pass = await measure_scrub_pass(tb, backdoor, plan, spare_path, spare_address)
+    tb.log.info("scrub pass of the session table measured at %d cycles under traffic (%d entries, two banks)",
+                scrub_pass, tb.num_sessions)
+    await tb.wait_cycle(traffic_start + 4 * scrub_pass)
+    await background.stop()
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain(limit=40_000)
+    passes = (tb.cycle - traffic_start) // scrub_pass
+    tb.log.info("traffic ran %d cycles, %d scrub passes, %d requests", tb.cycle - traffic_start, passes,
+                background.sent)
+    assert passes >= 2, f"traffic ran for {passes} scrub passes only"
+    await check_quiet("after the traffic", 0, 3)
+
+    # Check that host reads return the error and log nothing
+    status, _ = await tb.table_read(msg.TBL_SESSION, poisoned_session, bank=1)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the active session entry returned status {status}"
+    status, _ = await tb.table_read(msg.TBL_ACCOUNT, account, bank=0)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the shadow account entry returned status {status}"
+    await check_quiet("after the host reads", 0, 3)
+
+    # Send an order on the poisoned session and one on the account still in reject-new
+    first, c0 = await order(poisoned_session, advance=False)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("session entry read by an order", None, c0, c0 + 30)
+    blocked, _ = await order(account_session)
+    results = [first, blocked]
+    tb.log.info("before the swap: order on session %d gave %s, on account %d gave %s",
+                poisoned_session, results[0], account, results[1])
+    assert results == [msg.TABLE_ERROR, msg.REJECT_NEW], f"orders before the swap gave {results}"
+    await check_quiet("after the order on the session entry", 1, 4)
+
+    # Swap, so the copy carries the poisoned account entry into the other bank without logging it
+    swap_start = tb.cycle
+    await tb.swap()
+    tb.log.info("swap done by cycle %d", tb.cycle)
+    plan.reference_errors[(msg.TBL_ACCOUNT, account)] = [(plants[2].cycle, swap_start, {0}),
+                                                         (tb.cycle, None, {0, 1})]
+    status, _ = await tb.table_read(msg.TBL_ACCOUNT, account, bank=0)
+    assert status == msg.STATUS_UNCORRECTABLE, f"host read of the copied account entry returned status {status}"
+    await check_quiet("after the swap", 0, 4)
+
+    # Check that orders reading either entry are rejected with table error
+    after_session, c0 = await order(poisoned_session, advance=False)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("session entry read by an order", None, c0, c0 + 30)
+    after_account, c0 = await order(account_session)
+    plan.count(c0 + 4, "CNT_ECC_DOUBLE")
+    plan.fault("account entry read by an order", account, c0, c0 + 30)
+    results = [after_session, after_account]
+    tb.log.info("after the swap: orders on the poisoned entries gave %s", results)
+    assert results == [msg.TABLE_ERROR] * 2, f"orders on the poisoned entries gave {results}"
+    await check_quiet("after the orders on the entries", 2, 6)
+
+    # Rewrite both entries and swap, then recover the global scope and the account
+    await tb.table_write(msg.TBL_SESSION, poisoned_session, session_words(config.sessions[poisoned_session]))
+    await tb.table_write(msg.TBL_ACCOUNT, account, account_words(config.accounts[account]))
+    swap_start = tb.cycle
+    await tb.swap()
+    for (table, index), windows in plan.reference_errors.items():
+        windows[-1] = (windows[-1][0], swap_start, windows[-1][2])
+    for table, index in ((msg.TBL_SESSION, poisoned_session), (msg.TBL_ACCOUNT, account)):
+        for bank in (0, 1):
+            status, _ = await tb.table_read(table, index, bank=bank)
+            assert status == msg.STATUS_OK, f"read of table {table} entry {index} key bank {bank} returned {status}"
+    await recover_global()
+    await recover_command(tb, msg.RECOVER_ARM | account << 16)
+    status, words = await tb.table_read(msg.TBL_EXPOSURE, account, op=msg.OP_SNAPSHOT)
+    assert status == msg.STATUS_OK, f"snapshot returned status {status}"
+    for word, value in enumerate(words):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+    tb.tbl_data = list(words)
+    status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+    assert status == msg.STATUS_OK, f"restore returned status {status}"
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | account << 16)
+    assert refused == 0, "account clear after arm and restore was refused"
+    await tb.cycles(40)
+
+    # Check that both entries work again
+    results = [(await order(session))[0] for session in (poisoned_session, account_session)]
+    tb.log.info("after the rewrite: orders gave %s", results)
+    assert results == ["forward"] * 2, f"orders after the rewrite gave {results}"
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain()
+    await check_quiet("after the rewrite", 0, 6)
+
+    # Plant an error in a shadow account entry just before a swap, so the copy or the scrubber finds it
+    copied_account = 3
+    bank = 1 - await active_bank(tb)
+    planted = await plant(tb, backdoor, "account entry before a swap", *reference_ram("account", bank, copied_account),
+                          2, [5, 36])
+    swap_start = tb.cycle
+    await tb.swap()
+    plan.poison(msg.TBL_ACCOUNT, copied_account, planted.cycle, swap_start, (0,))
+    plan.poison(msg.TBL_ACCOUNT, copied_account, tb.cycle, None, (0, 1))
+    await tb.cycles(3 * 8 * tb.num_sessions + 64)
+    entries = await check_quiet("three scrub passes after the swap", 1, 7)
+    cause, table, scope, owner, index, time = entries[0]
+    assert (cause, table, scope, owner, index) == (CAUSE_UNCORRECTABLE, msg.TBL_ACCOUNT, 0, copied_account,
+                                                   copied_account), f"log after the swap: {entries}"
+    tb.log.info("account entry %d logged in cycle %d, %d after the swap command was started",
+                copied_account, time, time - swap_start)
+    plan.count(time, "CNT_ECC_DOUBLE")
+    plan.fault("account entry found by the copy or the scrubber", copied_account, time - 8, time + 24)
+    for bank in (0, 1):
+        status, _ = await tb.table_read(msg.TBL_ACCOUNT, copied_account, bank=bank)
+        assert status == msg.STATUS_UNCORRECTABLE, f"read of the copied entry in key bank {bank} returned {status}"
+    await check_quiet("after reading both banks", 0, 7)
     await tb.read_state(config)
     finish(tb, plan)
