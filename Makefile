@@ -9,8 +9,9 @@ ELAB_LOG ?= build/elab/yosys.log
 JOBS ?= auto
 GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
+PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
 
-.PHONY: lint elab test coverage scrub model ci synth mutants formal gls
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr
 
 # Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
@@ -63,3 +64,7 @@ synth:
 gls:
 	scripts/synth.sh build/gls/syn "$(GLS_SIZES)"
 	timeout $(GLS_TIMEOUT) python3 -m pytest -v -n 3 --durations=0 -m gls dv/gls
+
+# Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
+pnr:
+	scripts/pnr.sh build/pnr $(PNR_UNITS)
