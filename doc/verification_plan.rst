@@ -540,7 +540,7 @@ way.
        index and leave ``TBL_DATA`` zero over a marker the host wrote
    * - ``refused_command_data[min]``
      - A read of an unknown table code completes with bad command and
-       leaves ``TBL_DATA`` zero (expected to fail, see the README)
+       leaves ``TBL_DATA`` zero
    * - ``seq_error_inbound[min]``
      - Double-bit error in one session's inbound sequence entry while three
        other accounts trade at line rate. The next frame of the session is

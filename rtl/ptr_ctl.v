@@ -266,6 +266,7 @@ module ptr_ctl #(
       command_finish;
   wire response_data = response && !reset_mode_reg &&
       (host_op_reg == `PTR_HOP_READ || host_op_reg == `PTR_HOP_SNAPSHOT);
+  wire refused_read = tbl_cmd_write && !command_start && (command_op == `PTR_HOP_READ);
 
   // Spot completed restores for recovery
   wire restore_exposure = host_table_reg == `PTR_TBL_EXPOSURE &&
@@ -495,6 +496,8 @@ module ptr_ctl #(
       tbl_data_reg <= {`PTR_HOST_DATA_W{1'b0}};
     end else if (response_data) begin
       tbl_data_reg <= rsp_data;
+    end else if (refused_read) begin
+      tbl_data_reg <= {`PTR_HOST_DATA_W{1'b0}};
     end else if (apb_write && hit_tbl_data) begin
       tbl_data_reg[{data_word, 5'd0}+:32] <= s_apb_pwdata;
     end

@@ -28,8 +28,7 @@ CASES = [
     ("command_tests", "global_mass_cancel", "min", None),
     ("command_tests", "error_log_overflow", "min", None),
     ("directed_tests", "refused_read_data", "min", None),
-    ("directed_tests", "refused_command_data", "min",
-     "RTL: a read refused at once with bad command leaves TBL_DATA unchanged"),
+    ("directed_tests", "refused_command_data", "min", None),
 ]
 
 
