@@ -582,10 +582,10 @@ The last run gave these results:
      - Measured
    * - Line points of ``rtl/``
      - 90%
-     - 627 of 645 (97.2%)
+     - 631 of 645 (97.8%)
    * - Branch points of ``rtl/``
      - 90%
-     - 1,212 of 1,245 (97.3%)
+     - 1,215 of 1,245 (97.6%)
    * - Cover properties hit
      - Every one
      - 40 of 40
@@ -594,12 +594,12 @@ The last run gave these results:
      - 6 line points
    * - Wall time from clean builds, three pytest workers
      -
-     - 27 min 21 s on an eight-core machine shared with other jobs (load
-       average about 20), 38 min of CPU time
+     - 25 min 31 s on an eight-core machine shared with other jobs (load
+       average about 20), 37 min of CPU time
 
 On a two-core machine with nothing else running, expect about 22 minutes.
-The run needs 38 minutes of CPU time, and its longest chain is the
-minimum-size top level, which one worker builds and then tests (15 and 12
+The run needs 37 minutes of CPU time, and its longest chain is the
+minimum-size top level, which one worker builds and then tests (13 and 12
 minutes of the run above, with the machine shared).
 
 Exclusions
