@@ -11,6 +11,7 @@ dv/sva/ptr_fb_checker.sv
 dv/sva/ptr_ctl_checker.sv
 dv/sva/ptr_seq_checker.sv
 dv/sva/ptr_seq_event_checker.sv
+dv/sva/ptr_formal_props.sv
 dv/sva/bind_prim.sv
 dv/sva/bind_io.sv
 dv/sva/bind_ref.sv
