@@ -1308,10 +1308,14 @@ async def restore_exposure(tb, account):
 
 
 async def quiesce(tb, background, exchange):
+    """Stop the traffic and wait until the exchange has nothing left to answer."""
     await background.stop()
-    while exchange.busy():
-        await tb.cycles(32)
-    await tb.drain(limit=40_000)
+    while True:
+        await tb.drain(limit=40_000)
+        if not exchange.busy():
+            return
+        while exchange.busy():
+            await tb.cycles(32)
 
 
 def outcome_since(tb, message, since):
