@@ -1312,10 +1312,15 @@ async def quiesce(tb, background, exchange):
     await background.stop()
     while True:
         await tb.drain(limit=40_000)
-        if not exchange.busy():
-            return
+        last_feedback = max((frame.last for frame in tb.epoch.feedback), default=None)
+        # An answer can leave during the drain's own settling time, so drain again after it
+        if not exchange.busy() and (last_feedback is None or tb.cycle - last_feedback > 40):
+            break
         while exchange.busy():
             await tb.cycles(32)
+    last_order = max((frame.first for frame in tb.epoch.orders), default=None)
+    tb.log.info("traffic stopped by cycle %d (last s_ord first beat %s, last s_fb last beat %s)",
+                tb.cycle, last_order, last_feedback)
 
 
 def outcome_since(tb, message, since):
