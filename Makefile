@@ -4,14 +4,23 @@ TOP ?= ptr_top
 RTL_LIST ?= rtl/ptr.f
 MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
+MID_SIZES ?= -GNUM_SESSIONS=256 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=16384
 ELAB_LOG ?= build/elab/yosys.log
+JOBS ?= auto
+GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
+GLS_TIMEOUT ?= 4h
+PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
 
-.PHONY: lint elab test scrub model ci synth mutants formal
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr
 
-# Lint the default and minimum-size builds
+# Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
 	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)"
 	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(MIN_SIZES)
+	scripts/lint.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(MID_SIZES)
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_SESSIONS=96
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_INSTRUMENTS=512
+	scripts/lint.sh --reject $(TOP) "$(RTL_LIST) $(MACRO_LIST)" -GNUM_ORDERS=65536
 
 # Elaborate the whole design in Yosys
 elab:
@@ -19,7 +28,13 @@ elab:
 
 # Run every unit and top-level test; tests sharing a build stay on one worker
 test:
-	python3 -m pytest -v -n auto --dist loadgroup -m "not slow" dv
+	python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
+
+# Run the same tests on models built with coverage, then merge and check the floors
+coverage:
+	rm -rf build/cov/data
+	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
+	python3 scripts/coverage.py --marker "not slow and not gls" build/cov
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
 scrub:
@@ -33,13 +48,23 @@ model:
 mutants:
 	python3 scripts/mutants.py run
 
-# Prove the formal properties at small sizes (outside CI)
+# Prove the formal properties at small sizes and the surviving mutants equivalent
 formal:
 	scripts/formal.sh build/formal
+	scripts/eqy.sh build/eqy
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint coverage elab mutants formal
 
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:
 	scripts/synth.sh build/syn
+
+# Synthesize the minimum sizes and simulate the netlist in Icarus (outside CI)
+gls:
+	scripts/synth.sh build/gls/syn "$(GLS_SIZES)"
+	timeout $(GLS_TIMEOUT) python3 -m pytest -v -n 3 --durations=0 -m gls dv/gls
+
+# Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
+pnr:
+	scripts/pnr.sh build/pnr $(PNR_UNITS)

@@ -29,7 +29,8 @@ You run the top-level suite with pytest from the repository root:
 checkers of ``dv/sva`` through ``dv/common/runner.py``, once per size, and
 runs one cocotb test per pytest item. Each build has its own directory under
 ``build/``: the maximum sizes (1,024 sessions, 16,384 instruments, 32,768
-orders, the default) and the minimum sizes (64, 1,024 and 4,096). The sizes
+orders, the default), the intermediate sizes (256, 4,096 and 16,384) and the
+minimum sizes (64, 1,024 and 4,096). The sizes
 are passed to the test as plusargs, so the model always knows the build it
 runs against. Assertions are on and the design starts from random register
 and memory contents. Every test uses a fixed seed.
@@ -238,7 +239,7 @@ last column names the design-review concern that the test is there to catch.
        exactly ``c24``
      -
    * - ``line_rate_random``
-     - min
+     - min and mid
      - 300 random requests at one frame every 8 cycles with both outputs
        ready (every admission gap must be 8), then 300 more with random
        backpressure on both outputs. New, cancel and replace, with bad
@@ -320,6 +321,21 @@ last column names the design-review concern that the test is there to catch.
        the order's ``c0``. Whether the order is accepted follows the fill
        increase rule
      - A fill at a better price applied after an order's credit check
+   * - ``fill_price_credit``
+     - min
+     - Three orders filled in full at a price other than their own (better
+       and worse, buy and sell), then on each account an order for exactly
+       the credit left and one of notional 1. Only the fill price decides
+       which of the two passes the credit check
+     - Executed notional taken at the order's price instead of the fill's
+   * - ``closed_order_release``
+     - min
+     - Orders closed by a fill or by the exchange's own cancel-ack while a
+       cancel or replace is pending, then answered by a cancel-ack, a
+       replace-ack that reopens the order, a replace-ack right behind the
+       closing fill, an exchange reject of the replace and an overfill. The
+       credit left on each account is then spent exactly
+     - A closed order releasing what it held a second time
    * - ``order_lifecycle``
      - min
      - New, ack, partial fill, cancel and cancel-ack. New, ack, replace,
@@ -340,6 +356,12 @@ last column names the design-review concern that the test is there to catch.
        during a pending replace answered by an exchange reject
      - Open exposure going negative after a replace below the filled
        quantity
+   * - ``replace_mismatch``
+     - min
+     - Replaces of acknowledged orders naming another instrument, the other
+       side or both, one at a time and back to back, then replaces with
+       matching terms that must be forwarded
+     -
    * - ``cancel_replace_race``
      - min
      - A cancel, and separately a replace, racing a full fill at 13 offsets,
@@ -359,34 +381,67 @@ last column names the design-review concern that the test is there to catch.
 Cover points
 ~~~~~~~~~~~~
 
-These are asserted by the tests or read from their logs.
+The cover points are ``cover property`` statements in the bound checkers of
+``dv/sva``. Simulation counts their hits when the models are built for
+coverage, and ``make coverage`` lists every one with its count and fails on
+any that was never hit. The sweeps also assert their own offsets, as the
+table of tests says.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Where
-   * - Every reason code from bad length to request pending, and forwards of
-       new, cancel and replace
-     - ``line_rate_random``, ``malformed_frames``, outcome line of each epoch
-   * - Admission every 8 cycles with outputs ready
-     - ``line_rate_random`` (asserted)
-   * - Kill write minus ``c0`` of 14 and 15, and 0 to 7, for each kill kind
-     - ``kill_sweep`` (asserted)
-   * - ``c0`` minus swap write of 0 and 1
-     - ``swap_sweep`` (asserted)
-   * - Fill first beat minus order ``c0`` at every even offset from -24 to 24
-     - ``fill_order_sweep`` (asserted)
-   * - Gapped frames of every planned length
-     - ``tvalid_gap`` (asserted)
-   * - ``s_fb`` at full rate for at least a third of the feedback
-     - ``feedback_full_rate`` (asserted)
-   * - Generated cancels leaving between line-rate forwards
-     - ``mass_cancel_load`` (asserted)
-   * - Frames lost in flight at reset
-     - ``reset_mid_traffic``, epoch 0 line
-   * - Outcomes where either result was allowed
-     - outcome line of each epoch
+     - Checker
+     - Hit when
+   * - ``reject_bad_length`` to ``reject_table_full``
+     - ``ptr_chk_checker``
+     - An outcome is a reject with that reason, one point for each of the
+       26 reason codes
+   * - ``duplicate_in_pipeline``
+     - ``ptr_chk_checker``
+     - A duplicate-ID reject for a new order whose key matches a new order
+       sent to the tables at most 16 cycles earlier, so the first is still
+       in the pipeline
+   * - ``admission_every_slot``
+     - ``ptr_chk_checker``
+     - Two inbound frames are admitted 8 cycles apart
+   * - ``fill_and_new_order_same_account``
+     - ``ptr_exp_checker``
+     - A new order and a fill increase for the same account reach
+       ``ptr_exp`` in the same cycle
+   * - ``exposure_forward_from_x1``, ``exposure_forward_from_write``
+     - ``ptr_exp_checker``
+     - An exposure op takes its entry from the op at X1, or from the op that
+       has just written (with no newer match at X1)
+   * - ``position_forward_from_x1``, ``position_forward_from_write``
+     - ``ptr_exp_checker``
+     - The same two cases in the position pipeline, in either bank
+   * - ``replace_below_executed``
+     - ``ptr_ord_checker``
+     - A replace is refused because its new total is below the executed
+       quantity
+   * - ``full_bucket_reject``
+     - ``ptr_ord_checker``
+     - A new order is refused as table full because its bucket is full while
+       free slots remain
+   * - ``swap_inside_burst``
+     - ``ptr_ref_checker``
+     - The active bank changes between two inbound frames admitted 8 cycles
+       apart
+   * - ``generated_cancel_alternates``
+     - ``ptr_io_checker``
+     - An inbound frame takes the slot after a generated cancel while more
+       generated cancels wait
+   * - ``tvalid_gap_replay``
+     - ``ptr_io_checker``
+     - A frame with a ``tvalid`` gap starts its replay slot
+   * - ``kill_during_frame``
+     - ``ptr_io_checker``
+     - A session, account or global kill write completes while an inbound
+       frame is between its first and last beat
+   * - ``feedback_full_rate``
+     - ``ptr_io_checker``
+     - Two ``s_fb`` frames start 8 cycles apart
 
 Fail-closed, host and directed tests
 ------------------------------------
@@ -472,6 +527,20 @@ way.
    * - ``feedback_gaps[min]``
      - Feedback frames with ``tvalid`` dropped between beats at full rate,
        with exact exposure and positions
+   * - ``global_mass_cancel[min]``
+     - Mass cancel of global scope over 18 acknowledged orders on six
+       sessions, with orders arriving after the command, the mass cancel
+       done interrupt, the global kill cleared through ``CONTROL``, and
+       ``CYCLE_HI`` after a ``CYCLE_LO`` read
+   * - ``error_log_overflow[min]``
+     - Eighteen malformed feedback frames: the log holds 16, the overflow
+       interrupt is set and cleared, and ``ERRLOG_TIME_HI`` reads zero
+   * - ``refused_read_data[min]``
+     - Feedback sequence reads past the end of the table complete with bad
+       index and leave ``TBL_DATA`` zero over a marker the host wrote
+   * - ``refused_command_data[min]``
+     - A read of an unknown table code completes with bad command and
+       leaves ``TBL_DATA`` zero (expected to fail, see the README)
    * - ``seq_error_inbound[min]``
      - Double-bit error in one session's inbound sequence entry while three
        other accounts trade at line rate. The next frame of the session is
@@ -505,13 +574,205 @@ way.
        its order in the data slot. After recovery, new orders of both
        sessions take the two client order IDs again
 
+Coverage
+--------
+
+You measure coverage with ``make coverage``. It runs the same pytest
+selection as ``make test`` with ``PTR_COVERAGE=1`` set. With that switch,
+``dv/common/runner.py`` builds every model under ``build/cov`` with
+``--coverage-line --coverage-user`` and ``dv/coverage.vlt``, which turns
+line and branch coverage off for ``dv/`` but keeps the cover properties of
+the checkers. Each pytest item writes its own data file to
+``build/cov/data``. Assertions stay on, so CI runs the suite once, on the
+coverage builds, in place of ``make test``.
+
+``scripts/coverage.py`` then checks the run and fails the target on any of
+these:
+
+* a pytest item of the selection without a data file, or a line of a data
+  file that does not parse;
+* line or branch points of ``rtl/`` below 90% after the exclusions;
+* an exclusion that matches no point;
+* a cover property of ``dv/sva`` with no hit, or one missing from the data.
+
+Points are merged by source file, line and kind, so the unit builds, the
+two top-level sizes and every instance of a module add to the same point.
+The script prints a table of hit and total points per file, the two
+figures from ``verilator_coverage``, every cover property with its count,
+and writes ``build/cov/merged.info`` (lcov) and annotated sources to
+``build/cov/annotate``. A zero count there is marked ``%000000``.
+
+The last run gave these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Floor
+     - Measured
+   * - Line points of ``rtl/``
+     - 90%
+     - 627 of 645 (97.2%)
+   * - Branch points of ``rtl/``
+     - 90%
+     - 1,212 of 1,245 (97.3%)
+   * - Cover properties hit
+     - Every one
+     - 40 of 40
+   * - Points excluded
+     - Each with a reason
+     - 6 line points
+   * - Wall time from clean builds, three pytest workers
+     -
+     - 27 min 21 s on an eight-core machine shared with other jobs (load
+       average about 20), 38 min of CPU time
+
+On a two-core machine with nothing else running, expect about 22 minutes.
+The run needs 38 minutes of CPU time, and its longest chain is the
+minimum-size top level, which one worker builds and then tests (15 and 12
+minutes of the run above, with the machine shared).
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.tsv`` holds every exclusion, one per row, with the
+file, the Verilator point kind (``case``, ``if``, ``else``, ``block`` and so
+on, or ``*``), a piece of source text and the reason. A row matches the
+points whose source lines, joined with single spaces, contain the text, so
+a row survives edits that move lines. Verilator's own ``coverage_off``
+control takes line numbers only, which is why it is not used for this.
+When the text of an excluded line changes, the row no longer matches and
+the target fails until the row is updated. Only code that cannot run is
+excluded: constant functions evaluated at elaboration and the defaults of
+case statements whose state cannot hold the remaining codes.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task in ``formal/`` and then the eqy
+proofs of the equivalent mutants. The harnesses are small, so a proof can
+finish: two or four sessions, four free slots, and free inputs where the rest
+of the gate would drive them, with assumptions only for the rules that
+``ptr_top`` guarantees (admission spacing, one open host request, a stalled
+beat holding ``tlast`` and ``tkeep``). The properties are those of
+``dv/sva/ptr_formal_props.sv``, and the bind files of ``dv/sva`` attach the
+same modules to ``ptr_ingress``, ``ptr_chk``, ``ptr_egress``,
+``ptr_exp_exposure`` and ``ptr_ord_free`` in every simulation, top-level and
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine and bound
+     - Properties
+   * - ``ptr_chk prove``
+     - abc pdr, unbounded
+     - Every slot gets exactly one outcome 16 cycles later, of its kind and
+       buffer; ops and commits belong to message slots; forward if and only
+       if accepted
+   * - ``ptr_ingress prove``
+     - abc pdr, unbounded
+     - Admission in read cycles only, 8 cycles apart, within the backlog
+       rule, after init; every first beat on ``s_ord`` starts one slot
+   * - ``ptr_egress prove``, ``cancel``
+     - abc pdr, unbounded
+     - Nothing sent without an outcome, eight beats per message, the
+       backlog counts beats, every generated-cancel outcome has a queued
+       cancel
+   * - ``ptr_egress order``
+     - abc bmc3, 48 cycles
+     - Messages leave each stream in commit order
+   * - ``ptr_egress timing``
+     - abc bmc3, 72 cycles
+     - First beat at ``c24`` after a ready window, and the backlog drains
+       within 34 quiet ready cycles
+   * - ``ptr_exposure prove``
+     - smtbmc bitwuzla, k-induction at depth 4
+     - Every op sees the last earlier result on its entry, the credit check
+       works on that value, and each result is its change applied once
+   * - ``ptr_free bmc``
+     - smtbmc bitwuzla, 40 cycles
+     - No slot handed out while in use, no freed slot refused, every slot
+       free, in use or reported lost
+   * - ``cover`` of each harness
+     - smtbmc yices, 24 to 60 cycles
+     - The harness reaches full streams, generated cancels, forwarding and
+       a full free list
+
+Each process of a task may use 240 s of CPU time (``FORMAL_CPU_LIMIT``), so
+a verdict does not depend on the host. Two tasks run at once
+(``FORMAL_JOBS``), and eqy proves two partitions at once (``EQY_JOBS``). A
+task that fails, reaches a limit or ends without a status fails the target.
+
+The 13 SymbiYosys tasks use about 500 s of CPU time in all. The slowest are
+``ptr_exposure prove`` (117 s) and ``ptr_free bmc`` (109 s).
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that are
+applied only to copies of ``rtl/``, half of them in control logic. A row is
+covered in CI in one of three ways:
+
+* ``in_ci`` is ``yes``: ``make mutants`` applies it, builds the copy and runs
+  the named test, which must fail in cocotb. A build error, a crash or a
+  run past 30 minutes counts as a failure of the target, not as a kill.
+* The test column names ``formal/eqy`` configurations: ``make formal``
+  proves the mutant equivalent, and a killed control row in the same setup
+  must be told apart.
+* ``in_ci`` is ``waived``: the note gives the reason. At most two rows may
+  be waived.
+
+``make mutants`` fails when a row is covered in none of these ways. A row
+leaves the table only when its line is gone or no longer builds; a row
+whose line moved verbatim to another file keeps its id with the new file.
+``scripts/mutants.py draw`` adds rows in place of those that left, and the
+note column names the row each one replaced.
+
+Gate-level simulation
+---------------------
+
+``make gls`` synthesizes ``ptr_top`` at the minimum sizes with
+``scripts/synth.sh``, then simulates the netlist in Icarus with the ASAP7
+cell models (``*RVT*.v`` and ``empty.v`` from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place) and the SRAM
+model of ``dv/macros``. It runs outside CI. The netlist and the logs stay in
+``build/gls``.
+
+Icarus starts every flop of the netlist at X. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_reset[x]``
+     - ``dv/gls/ptr_gls_reset_tb.v`` holds ``rst_n`` low for 8 cycles with
+       every input idle and both outputs ready. From the second reset edge
+       until 256 cycles after ``s_ord_tready`` rises at the end of the init
+       sweep, ``s_ord_tready``, ``s_fb_tready``, ``m_exch_tvalid``,
+       ``m_client_tvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``
+       must be 0 or 1 in every cycle. The SRAM macros also start at X.
+   * - ``test_reset[random]``
+     - The same, with every SRAM word loaded with random bits
+       (``+ram_random``), as the real macro powers up with garbage
+   * - ``test_netlist[smoke_tests-smoke]``
+     - The top-level ``smoke`` test through the cocotb harness on Icarus,
+       checked against the model, with random SRAM contents. It uses no
+       backdoor path, so it runs on the netlist unchanged. Any X on a
+       port that the monitor samples fails it.
+
+``test_reset[x]`` passes with the macros at X because the init sweep writes
+every SRAM word before the first lookup.
+
 Not yet covered
 ---------------
 
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket (bucket placement is
-  not visible at the ports), and of global scope;
+  not visible at the ports);
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
@@ -526,8 +787,6 @@ The following are not exercised by any top-level test:
 * a sequence entry error read by a generated cancel. Under traffic the walker
   can take thousands of cycles to send the first cancel, so the scrubber
   would find a planted error first;
-* ``CYCLE_HI``, the log overflow count and interrupt, and the mass cancel
-  done interrupt;
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.

@@ -8,7 +8,8 @@ def build_group(item):
     path = item.path.as_posix()
     name = item.name
     if "/dv/top/" in path:
-        return "top_max" if "[max]" in name else "top_min"
+        size = name.rsplit("[", 1)[-1].rstrip("]")
+        return f"top_{size}"
     if "/dv/unit/" in path:
         unit = item.path.parent.name
         return f"{unit}_default" if "default" in name else f"{unit}_small"
@@ -17,6 +18,7 @@ def build_group(item):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long measurement, run by its own make target")
+    config.addinivalue_line("markers", "gls: gate-level simulation of a synthesized netlist, run by make gls")
 
 
 def pytest_collection_modifyitems(config, items):

@@ -1,5 +1,7 @@
 // Checker binds for ptr_ord
 
+`include "ptr_defs.vh"
+
 bind ptr_ord ptr_ord_checker #(
     .NUM_ORDERS(NUM_ORDERS),
     .SLOT_W(SLOT_W),
@@ -32,7 +34,11 @@ bind ptr_ord ptr_ord_checker #(
     .free_refused(free_refused),
     .age_push_valid(age_push_valid),
     .age_mark_valid(age_mark_valid),
-    .fault_dropped(fault_dropped)
+    .fault_dropped(fault_dropped),
+    .ord_status(ord_status),
+    .check_full(check_full),
+    .check_quantity(u_pipe.e_quantity),
+    .check_executed(u_pipe.merged[5*`PTR_WORD_W+:`PTR_WORD_W])
 );
 
 bind ptr_ord_record ptr_ord_record_checker #(
@@ -56,4 +62,23 @@ bind ptr_ord_record ptr_ord_record_checker #(
     .view_poison(view_poison),
     .update_data(update_data_value),
     .update_poison(update_poison_value)
+);
+
+bind ptr_ord_free ptr_free_props #(
+    .NUM_ORDERS(NUM_ORDERS),
+    .SLOT_W    (SLOT_W)
+) u_ptr_free_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_write  (init_write),
+    .init_index  (init_index),
+    .supply_valid(supply_valid),
+    .supply_slot (supply_slot),
+    .alloc       (alloc),
+    .free_valid  (free_valid),
+    .free_slot   (free_slot),
+    .free_count  (free_count),
+    .free_refused(free_refused),
+    .fault_valid (fault[`PTR_FAULT_VALID]),
+    .fault_cause (fault[`PTR_FAULT_CAUSE])
 );
