@@ -541,6 +541,18 @@ Icarus starts every flop of the netlist at X. The tests are listed below.
 ``test_reset[x]`` passes with the macros at X because the init sweep writes
 every SRAM word before the first lookup.
 
+Icarus runs the netlist (about 384,000 cells) at about four cycles per
+second. On a shared eight-core machine the synthesis took about 70 minutes,
+each reset check (4,360 cycles) about 20 minutes and the smoke test (5,650
+cycles) about 26 minutes. ``make gls`` runs the three tests in parallel and
+stops them after four hours.
+
+Both reset checks and the smoke test passed on the netlist of an earlier
+RTL. On the current netlist ``test_reset[x]`` passes and the smoke test
+fails: ``s_apb_prdata`` has X bits on an APB read that completes in cycle
+5,554, while the state is read back after the order was forwarded. The
+cause is not yet traced.
+
 Not yet covered
 ---------------
 
