@@ -547,11 +547,11 @@ each reset check (4,360 cycles) about 20 minutes and the smoke test (5,650
 cycles) about 26 minutes. ``make gls`` runs the three tests in parallel and
 stops them after four hours.
 
-Both reset checks and the smoke test passed on the netlist of an earlier
-RTL. On the current netlist ``test_reset[x]`` passes and the smoke test
-fails: ``s_apb_prdata`` has X bits on an APB read that completes in cycle
-5,554, while the state is read back after the order was forwarded. The
-cause is not yet traced.
+Both reset checks and the smoke test passed on a netlist of the RTL before
+the sequence tables shared one engine. On a netlist with the shared engine
+``test_reset[x]`` passes and the smoke test fails: ``s_apb_prdata`` has X
+bits on an APB read that completes in cycle 5,554, while the state is read
+back after the order was forwarded. The cause is not yet traced.
 
 Not yet covered
 ---------------
