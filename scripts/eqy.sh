@@ -119,7 +119,7 @@ for config in "${configs[@]}"; do
   result=$(prove "$config" "$control" "$build/${name}_control")
   elapsed=$((SECONDS - start))
   # Count partitions with a counterexample, since an unknown result shows nothing
-  traces=$(grep -lx "FAIL" "$build/${name}_control"/work/strategies/*/*/status 2>/dev/null | wc -l)
+  traces=$( (grep -lx "FAIL" "$build/${name}_control"/work/strategies/*/*/status 2>/dev/null || true) | wc -l)
   if [ "$result" = FAIL ] && [ "$traces" -gt 0 ]; then
     echo "eqy: $name control mutant $control told apart in ${elapsed} s, counterexample partitions: $traces"
   else

@@ -1,5 +1,5 @@
 # Frame late flag in the order ingress
-# control 22
+# control 16
 
 # ptr_fb and ptr_ingress hold the only two framers, so mutant 8 is proved on
 # each of them. The framer is flattened into ptr_ingress, where nothing
