@@ -53,8 +53,11 @@ formal:
 	scripts/formal.sh build/formal
 	scripts/eqy.sh build/eqy
 
-# Checks run by continuous integration
-ci: lint coverage elab mutants formal
+# Checks run by continuous integration. The three long targets run side by
+# side because the coverage run spends most of its time on one worker.
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j3 --output-sync=target coverage mutants formal
 
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:
