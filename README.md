@@ -45,10 +45,16 @@ ASAP7 with its SRAM macros.
   fills, cancel-acks (the exchange's own and answers to the gate's) and
   rejects.
 - Outbound sequence numbers stamped per session and stream.
-- SECDED on every table word, scrubbers, an age queue for unanswered
-  requests, fail-closed reject-new with a 16-entry error log, snapshot and
-  restore with a delta tracker, and a recovery command.
+- SECDED on every table word, with every corrected word counted, scrubbers,
+  an age queue for unanswered requests, fail-closed reject-new with a
+  16-entry error log, snapshot and restore with a delta tracker, and a
+  recovery command.
+- An uncorrectable sequence entry read for a message puts only that
+  message's account into reject-new. An uncorrectable session or account
+  entry is logged once and stays poisoned until the host rewrites it.
+- A clear-way host command that frees an order-key way whatever it holds.
 - Mass cancel by session, account or global scope.
+- Sizes checked at elaboration: powers of two within the stated ranges.
 - A C register header, [sw/ptr_regs.h](sw/ptr_regs.h).
 
 The specification is [doc/interface.rst](doc/interface.rst). The units and
@@ -58,28 +64,35 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11
-and the packages in `dv/requirements.txt`. The test command is:
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+eqy, Python 3.11 and the packages in `dv/requirements.txt`. The test command
+is:
 
 ```
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the default and the
-smallest build), `make test` (every unit and top-level cocotb test with the
-bound assertions on, in parallel), `make elab` (Yosys finds no latch,
-combinational loop, undriven or multiply driven net) and `make mutants` (the
-RTL mutants enabled in `dv/mutants.tsv`, each applied to a copy of `rtl/` and
-run against its test).
+It runs `make lint` and `make elab`, then `make coverage`, `make mutants`
+and `make formal` side by side:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, the smallest and an intermediate build (256 sessions, 4,096 instruments, 16,384 orders), and a check that unsupported sizes stop elaboration |
+| `make elab` | Yosys reads the whole design and finds no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Every unit and top-level cocotb test, with the bound assertions and formal properties on, on models built with line, branch and user coverage. It fails below 90% of the lines or branches of `rtl/`, on an exclusion in `dv/coverage_exclusions.tsv` that matches nothing, and on a cover property that was never hit |
+| `make mutants` | Applies each enabled row of `dv/mutants.tsv` (deliberate test bugs) to a copy of `rtl/` and runs its test, which must fail |
+| `make formal` | SymbiYosys proofs of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list at small sizes, and the eqy proofs of the equivalent mutants |
 
 Other targets run outside CI:
 
 | Target | What it does |
 |---|---|
+| `make test` | The tests of `make coverage` without coverage |
 | `make scrub` | Measures the scrub period of every table at the default sizes |
-| `make formal` | SymbiYosys proofs at small sizes of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list (exactly one outcome per slot, admission rules, nothing lost or duplicated, forwarding exactly once); egress order and timing and the free list are bounded (48, 72 and 40 cycles) |
 | `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
-| `make synth` | Synthesizes the full-size design with the OpenROAD flow and times it at the slow corner |
+| `make synth` | Synthesizes the full-size design with the OpenROAD flow, keeping the eight units as modules so that the report gives cells per unit, and times it at the slow corner before placement |
+| `make gls` | Synthesizes `ptr_top` at the minimum sizes and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
+| `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count and unrouted nets of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops |
 
 ## Measured results
 
@@ -87,35 +100,66 @@ Other targets run outside CI:
 |---|---|---|---|
 | Latency, first beat in to first beat out, egress ready | 24 cycles, no variation | 24 cycles on every outcome whose stream was ready (min 24, max 24 in `line_rate_random` and `mass_cancel_load`) | `make test` |
 | Throughput | One 64-byte message per 8 cycles on both inputs at once | Admission gap 8 cycles at line rate; `feedback_full_rate` runs both inputs at full rate with exact exposure | `make test` |
-| Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout | `make test` |
+| Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
-| Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table | `make scrub` |
-| Cells after synthesis, default sizes | — | 363,561 standard cells and 370 `fakeram7_2048x39` macros | `make synth` |
-| Worst setup slack at the slow corner, 2.56 ns | ≥ 0 | +344 ps after pre-placement fan-out buffering (−3,187 ps with the unbuffered synthesis netlist); no placement or wires | `make synth` |
+| Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors | `make scrub` |
+| Line coverage of `rtl/` | 90% | 97.8% (631 of 645 points, 6 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.6% (1,215 of 1,245) | `make coverage` |
+| Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
+| Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
+| Cells after synthesis, minimum sizes, units kept | — | 384,116 cells and 145 macros: `ptr_ord` 97,172, `ptr_exp` 83,861, `ptr_egress` 67,552, `ptr_fb` 36,357, `ptr_ref` 34,314, `ptr_ctl` 27,617, `ptr_chk` 18,898, `ptr_ingress` 18,345 | `make gls` (its synthesis step) |
+| Worst setup slack at the slow corner, minimum sizes | ≥ 0 | +422 ps after pre-placement fan-out buffering, +109 ps before; no placement or wires | `make gls` (its synthesis step) |
+| Gate-level reset, minimum sizes | Every control output known after reset | Known from the second reset cycle through the init sweep, with the SRAMs at X and at random | `make gls` |
 
 ## Known issues
 
-- `CNT_ECC_SINGLE` counts one event when one op corrects the same index of
-  several key or position banks (`ecc_count_per_word[min]` fails, and so does
-  the count check at the end of `scrub_period[max]`, whose times all meet
-  the target).
-- An uncorrectable error in a per-session sequence table puts the global
-  scope into reject-new, because those tables do not know the account.
-- Mutants: see `dv/mutants.tsv`. Seven survivors (1, 3, 7, 8, 12, 20, 29)
-  are proved equivalent by eqy (`scripts/eqy.sh`, outside CI; 1 and 7 only
-  under the host-request and phase rules of `ptr_top`). Three (21, 27, 28)
-  survived and have neither a new test nor a proof yet; 27 changes the data
-  of a refused feedback-sequence read, which the specification leaves open.
-- The layout flow (`make pnr`), the coverage target and the gate-level
-  simulation of the synthesized netlist are not built yet, and `make formal`
-  is not yet part of CI. The formal properties' simulation binds
-  (`dv/sva/bind_formal.sv`) are not yet listed in `dv/sva/sva.f`, so
-  simulation does not check them. Timing so far is post-synthesis only,
-  before placement.
+- Layout: no unit has a finished layout yet, so the release check of
+  `make pnr` (every net routed, no router DRC violation, no negative setup
+  or hold slack at WC and BC) is not met. The first attempt at `ptr_chk`
+  (`make pnr PNR_UNITS=ptr_chk`, 25,477 cells and 2 macros after global
+  routing) had +66 ps setup and +5 ps hold slack, worst of both corners,
+  after global routing, and was stopped during detailed routing with 2,004
+  violations left after the router's first repair pass reached 40%. The
+  other seven units have not been laid out. Detailed routing of that unit
+  took 14 GB.
+- The three largest units at the minimum sizes (`ptr_ord`, `ptr_exp`,
+  `ptr_egress`) are well past the flow's 40,000-cell working size, and the
+  logic that makes them so has not been found and removed yet.
+- `make synth` has not been run at full size since the sequence-table,
+  order-tracker and reference-table changes. The last full-size figure,
+  363,561 cells and 370 `fakeram7_2048x39` macros with +344 ps setup slack
+  before placement, comes from the earlier RTL and a flattened synthesis.
+- The `smoke` test on the synthesized netlist (`make gls`) passed on a
+  flattened netlist of an earlier revision and fails on the current one
+  with units kept as modules: `s_apb_prdata` has X bits on an APB read in
+  cycle 5,554, during the state read-back. The RTL in Icarus, started from
+  X, shows no X there. The cause is not traced yet.
+- Mutants: rows 3, 7, 8, 12, 20, 28 and 29 of `dv/mutants.tsv` are proved
+  equivalent by eqy in `make formal` (7 only under the phase rules of
+  `ptr_top`). Row 21 is waived because it differs only for an open order
+  whose executed quantity is above its total, which the order table never
+  holds (the `mres_open_within_total` assertion checks that in every
+  simulation). Row 1 is waived because its eqy proof, which passed before
+  the order tracker was split, now leaves partitions open; the setup has
+  not been reworked.
+- CI takes longer than its half-hour aim. `make formal` alone took about 44
+  minutes on a loaded eight-core host, most of it the eqy proof of mutant 12
+  and its control.
+- Not tested at the top level: a sequence entry error read by a generated
+  cancel (the scrubber finds it first under the traffic the testbench can
+  make), clear way racing traffic on the same bucket (the ord unit tests
+  cover it), a sequence error whose session entry is itself uncorrectable,
+  and a full-bucket reject (the top-level model does not track bucket
+  placement; the ord unit test covers it).
+- The error log gives the bank and bucket of an order-key error but not its
+  way, so the host must know which way to clear, and clearing a good way
+  deletes its order.
+- The write-back of a single-bit error found by a reference-table lookup is
+  dropped when its repair register is full, which leaves the word for the
+  scrubber's next pass.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
   cancels unanswered; the age fault is raised but the order is kept until
   the host invalidates it.
-- Order-key ways with an uncorrectable error stay in use until reset, and an
-  order whose key words are uncorrectable cannot be invalidated.
