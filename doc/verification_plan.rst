@@ -700,13 +700,15 @@ unit.
      - The harness reaches full streams, generated cancels, forwarding and
        a full free list
 
-Each process of a task may use 240 s of CPU time (``FORMAL_CPU_LIMIT``), so
-a verdict does not depend on the host. Two tasks run at once
+Each process of a task may use 900 s of CPU time (``FORMAL_CPU_LIMIT``), so
+a verdict does not depend on the number of cores. Two tasks run at once
 (``FORMAL_JOBS``), and eqy proves two partitions at once (``EQY_JOBS``). A
 task that fails, reaches a limit or ends without a status fails the target.
 
-The 13 SymbiYosys tasks use about 500 s of CPU time in all. The slowest are
-``ptr_exposure prove`` (117 s) and ``ptr_free bmc`` (109 s).
+On an idle host ``ptr_egress prove`` takes 98 s of CPU time. In CI, beside
+the coverage and mutant builds, the same task used
+more than 240 s of CPU time without finishing, which is why the limit is
+set well above the idle figures.
 
 Mutants
 -------

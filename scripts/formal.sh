@@ -7,10 +7,13 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "${1:-$root/build/formal}")
 # Every process of a proof gets the same CPU time on any host, so a verdict
-# does not depend on the host's cores or load. The wall-clock limit only
-# catches a hang. Two tasks run at once, which any CI host can take.
-cpu_limit=${FORMAL_CPU_LIMIT:-240}
-wall_limit=${FORMAL_TIMEOUT:-1200}
+# does not depend on the host's cores. The limit is about nine times the
+# slowest task's CPU time on an idle host, because CPU time itself grows
+# about threefold when CI runs the coverage and mutant builds alongside. The
+# wall-clock limit only catches a hang. Two tasks run at once, which any CI
+# host can take.
+cpu_limit=${FORMAL_CPU_LIMIT:-900}
+wall_limit=${FORMAL_TIMEOUT:-3600}
 jobs=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 TIMEFORMAT="%R %U %S"
