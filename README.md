@@ -103,8 +103,8 @@ Other targets run outside CI:
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors | `make scrub` |
-| Line coverage of `rtl/` | 90% | 97.8% (631 of 645 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.6% (1,215 of 1,245) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.0% (634 of 647 points, 6 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.8% (1,219 of 1,246) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
@@ -143,9 +143,11 @@ Other targets run outside CI:
   simulation). Row 1 is waived because its eqy proof, which passed before
   the order tracker was split, now leaves partitions open; the setup has
   not been reworked.
-- CI takes longer than its half-hour aim. `make formal` alone took about 44
-  minutes on a loaded eight-core host, most of it the eqy proof of mutant 12
-  and its control.
+- CI runs a little past its half-hour aim: `bash .ci/run` from a fresh
+  clone took 31 minutes on an eight-core machine, with `make coverage` (18
+  minutes of tests), `make mutants` (17 minutes) and `make formal` (11
+  minutes of SymbiYosys, then 13 of eqy) side by side. It has not been
+  timed on a two-core machine, where it will take several times as long.
 - Not tested at the top level: a sequence entry error read by a generated
   cancel (the scrubber finds it first under the traffic the testbench can
   make), clear way racing traffic on the same bucket (the ord unit tests
