@@ -573,6 +573,34 @@ way.
        number word poisoned, clears with a free slot lost entry and leaves
        its order in the data slot. After recovery, new orders of both
        sessions take the two client order IDs again
+   * - ``seq_error_generated_cancel[min]``
+     - A session mass cancel of three acknowledged orders, with a double-bit
+       error in the session's exchange sequence entry planted again after
+       every scrubber rewrite until a generated cancel reads it. That cancel
+       leaves stamped with the number as read and the next ones follow it,
+       the notices keep their own numbers, and the log entry names the
+       orders' account with the global bit clear. The sibling session is
+       rejected with reject-new while the other accounts trade, and the
+       account recovers after a session reset, a restore and a clear
+   * - ``seq_error_poisoned_session[min]``
+     - A session entry poisoned in both banks, then an order of that session
+       that reads an uncorrectable inbound sequence entry and a second one
+       whose reject reads an uncorrectable client sequence entry. Each order
+       gets table error, the reject carries the number as read, both errors
+       are logged with the global bit set and account 0, and the global
+       scope goes into reject-new while the session's account does not. A
+       global clear alone lets the account trade, and after the entry is
+       rewritten the session's inbound number is the one it had
+   * - ``clear_way_race[min]``
+     - Clear way of an occupied key way against a cancel, a new order with
+       the held order's ID, a new order that takes the freed way again and a
+       fill, each written 16, 8, 4 and 0 cycles after the message's first
+       beat and once before it. Each message must have the outcome before
+       or after the command, before when its ``c12`` or match cycle is at or
+       before the ``TBL_CMD`` write and after when its first beat follows the
+       idle ``TBL_STATUS`` read, and every message kind must show both. The
+       model applies the clear at the point the outcome gives and checks the
+       answers, faults and exposure that follow
 
 Coverage
 --------
@@ -793,14 +821,13 @@ The following are not exercised by any top-level test:
   260,000 cycles);
 * order-table reads and invalidate, whose data slots the model cannot
   predict, except the slots that ``clear_way_under_traffic`` locates;
-* a clear way racing an order or feedback on the same bucket, between the
-  ``TBL_CMD`` write and the busy bit clearing (the ord unit tests cover it);
-* an uncorrectable session entry or an account field at or above
-  ``NUM_SESSIONS`` when a sequence entry error is found, which takes the
-  global scope;
-* a sequence entry error read by a generated cancel. Under traffic the walker
-  can take thousands of cycles to send the first cancel, so the scrubber
-  would find a planted error first;
+* a new order with another key that lands in a way while it is cleared,
+  because the test can place a key only where the same key was before;
+* an account field at or above ``NUM_SESSIONS`` when a sequence entry error
+  is found, and a feedback frame whose session entry is uncorrectable, whose
+  outcome the specification does not give;
+* a full-bucket reject, because the specification gives no key hash (the ord
+  unit test covers it);
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.

@@ -213,6 +213,7 @@ class FaultPlan:
         self.reference_errors = {}
         self.age_timeout = False
         self.live_snapshots = False
+        self.deferred_clears = {}
 
     def at(self, cycle, action):
         self.hooks.append((cycle, action))
@@ -254,6 +255,11 @@ class FaultPlan:
                 return True
         return False
 
+    def defer_clear(self, write_cycle, effect_cycle, status):
+        """Apply the clear-way command written in write_cycle at the point in the order table's ops it took."""
+        self.deferred_clears[write_cycle] = status
+        self.at(effect_cycle, lambda board: board.apply_clear(write_cycle))
+
     def allow(self, name, extra):
         """Let a counter or ERRLOG_STATUS read up to extra above the model's figure."""
         self.slack[name] = extra
@@ -270,6 +276,13 @@ class FaultModel(PtrModel):
     def __init__(self, num_sessions, num_instruments, num_orders, log, plan):
         super().__init__(num_sessions, num_instruments, num_orders, log)
         self.plan = plan
+        self.outcome_stamp = False
+
+    def read_sequence(self, table, session, account, earliest, latest):
+        # An outcome of a frame whose own session entry is uncorrectable has no known account
+        if self.outcome_stamp and self.plan.reference_poisoned(msg.TBL_SESSION, session, earliest + 2, 1):
+            account = None
+        return super().read_sequence(table, session, account, earliest, latest)
 
     def arrive(self, frame, c0):
         # A frame whose own session entry is uncorrectable takes no sequence number
@@ -277,6 +290,9 @@ class FaultModel(PtrModel):
         if self.frame_reason(frame) is None and self.plan.reference_poisoned(msg.TBL_SESSION, message.session,
                                                                              c0 + 1, 1):
             self.counters["CNT_ORD_RX"] = (self.counters["CNT_ORD_RX"] + 1) & msg.MASK32
+            # Its inbound entry is still read, and an error there has no known account
+            if message.session < self.num_sessions:
+                self.read_sequence(msg.TBL_INBOUND_SEQ, message.session, None, c0 - 1, c0 + 25)
             return msg.TABLE_ERROR
         return super().arrive(frame, c0)
 
@@ -320,6 +336,7 @@ class FaultScoreboard(Scoreboard):
         self.forced_quiet = False
         self.snapshot_model = None
         self.snapshot_read = None
+        self.clear_windows = {}
 
     def run(self):
         for cycle, action in self.plan.hooks:
@@ -338,6 +355,18 @@ class FaultScoreboard(Scoreboard):
             return
         super().apb_write(record)
 
+    def check_output(self, *args):
+        self.model.outcome_stamp = True
+        try:
+            super().check_output(*args)
+        finally:
+            self.model.outcome_stamp = False
+
+    def apply_clear(self, write_cycle):
+        index, way = self.clear_windows.pop(write_cycle)
+        self.model.note(f"clear way {index}/{way} written in cycle {write_cycle} takes effect in cycle {self.now}")
+        self.model.clear_way(index, way)
+
     def poisoned_at(self, account, cycle):
         for start, end in self.plan.poisoned.get(account, []):
             if start <= cycle and (end is None or cycle <= end):
@@ -349,6 +378,10 @@ class FaultScoreboard(Scoreboard):
         table = value >> 8 & 0xF
         bank = value >> 16 & 1
         index = (self.tbl_index or 0) & 0xFFFF
+        if op == msg.OP_CLEAR_WAY and cycle in self.plan.deferred_clears:
+            self.tbl_status = self.plan.deferred_clears[cycle]
+            self.clear_windows[cycle] = (index, (self.tbl_key or 0) & 0xFFFF)
+            return
         live = self.plan.live_snapshots and op in (msg.OP_SNAPSHOT, msg.OP_RESTORE) and table == msg.TBL_EXPOSURE
         if not live:
             super().table_command(value, cycle)

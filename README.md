@@ -148,12 +148,22 @@ Other targets run outside CI:
   minutes of tests), `make mutants` (17 minutes) and `make formal` (11
   minutes of SymbiYosys, then 13 of eqy) side by side. It has not been
   timed on a two-core machine, where it will take several times as long.
-- Not tested at the top level: a sequence entry error read by a generated
-  cancel (the scrubber finds it first under the traffic the testbench can
-  make), clear way racing traffic on the same bucket (the ord unit tests
-  cover it), a sequence error whose session entry is itself uncorrectable,
-  and a full-bucket reject (the top-level model does not track bucket
-  placement; the ord unit test covers it).
+- A full-bucket reject (table full while free data slots remain) is not
+  tested at the top level. The specification does not give the hash of each
+  key bank or the rule that places a new key, and the model has no hash, so
+  a test cannot choose keys that fill one bucket. The ord unit test covers
+  it. The cases next to it are tested at the top level and pass:
+  `seq_error_generated_cancel` (an outbound sequence error read by a mass
+  cancel's generated cancel), `seq_error_poisoned_session` (inbound and
+  client sequence errors on frames whose session entry is uncorrectable)
+  and `clear_way_race` (clear way against a cancel, a duplicate new order, a
+  new order that takes the cleared way and a fill, from surely before to
+  surely after the command). The scrubber passes a sequence entry far
+  sooner than the walker sends a cancel, so `seq_error_generated_cancel`
+  plants the error again after every scrubber rewrite and the global scope
+  also goes into reject-new during that test. A feedback frame whose
+  session entry is uncorrectable is not tested, because the specification
+  does not say whether it is dropped as a bad session or applied.
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
