@@ -31,7 +31,7 @@ timing: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top ptr_egress_formal -I . ptr_defs.vh ptr_fifo.v ptr_skid.v ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_seq_engine.v ptr_egress_seq.v ptr_egress_stream.v ptr_egress.v ptr_formal_props.sv ptr_egress_formal.sv
+read_slang --top ptr_egress_formal -D FORMAL -I . ptr_defs.vh ptr_fifo.v ptr_skid.v ptr_ram.v ptr_regfile.v fakeregfile_64x64.v ptr_secded_enc.v ptr_secded_dec.v ptr_seq_engine.v ptr_egress_seq.v ptr_egress_stream.v ptr_egress.v ptr_formal_props.sv ptr_egress_formal.sv
 prep -top ptr_egress_formal
 prove: chformal -assert -remove c:*commit_order* c:*first_beat_on_time* c:*backlog_drains* c:*cancel_queued* c:*lemma_cancel*
 cancel: chformal -assert -remove c:* c:*cancel_queued* c:*lemma_cancel* %u %d
@@ -48,6 +48,8 @@ opt -fast
 ../rtl/ptr_fifo.v
 ../rtl/ptr_skid.v
 ../rtl/ptr_ram.v
+../rtl/ptr_regfile.v
+../dv/macros/fakeregfile_64x64.v
 ../rtl/ptr_secded_enc.v
 ../rtl/ptr_secded_dec.v
 ../rtl/ptr_seq_engine.v

@@ -77,9 +77,11 @@ module ptr_egress #(
   localparam [31:0] SESSION_COUNT = NUM_SESSIONS;
   localparam EXCH = 0;
   localparam CLIENT = 1;
+  localparam PAYLOAD_DEPTH = `PTR_BUF_SLOTS * `PTR_BEATS;
 
-  // Payload buffer
-  reg [`PTR_DATA_W-1:0] payload_reg[0:`PTR_BUF_SLOTS*`PTR_BEATS-1];
+  // Payload slots
+  reg [`PTR_TYPE_W-1:0] slot_type_reg[0:`PTR_BUF_SLOTS-1];
+  reg [`PTR_SEQ_W-1:0] slot_echo_reg[0:`PTR_BUF_SLOTS-1];
   reg [`PTR_BUF_SLOTS-1:0] busy_reg;
   reg [`PTR_BUF_SLOTS-1:0] busy_next;
   reg buf_free_reg;
@@ -156,8 +158,10 @@ module ptr_egress #(
   wire [`PTR_SEQ_W-1:0] client_stamp;
 
   // Streams
+  wire [1:0] read_valid;
   wire [`PTR_BUF_W-1:0] read_buf[0:1];
   wire [`PTR_BEAT_W-1:0] read_beat[0:1];
+  wire [`PTR_DATA_W-1:0] read_data[0:1];
   wire [1:0] free_valid;
   wire [`PTR_BUF_W-1:0] free_buf[0:1];
 
@@ -258,8 +262,8 @@ module ptr_egress #(
     c19_buf_reg <= c18_buf_reg;
     c19_reason_reg <= c18_reason_reg;
     c19_gc_reg <= c18_gc_reg;
-    c19_type_reg <= payload_reg[{c18_buf_reg, 3'd0}][`PTR_F_TYPE];
-    c19_echo_reg <= payload_reg[{c18_buf_reg, 3'd1}][`PTR_F_SEQ];
+    c19_type_reg <= slot_type_reg[c18_buf_reg];
+    c19_echo_reg <= slot_echo_reg[c18_buf_reg];
     c20_gen_reg <= c19_gen_reg;
     c20_use_reg <= c19_use_reg;
     c20_in_range_reg <= c19_in_range_reg;
@@ -281,10 +285,33 @@ module ptr_egress #(
 
   assign {c21_gc_session, c21_gc_clord, c21_gc_instrument, c21_gc_side, c21_gc_scope} = c21_gc_reg;
 
-  // Store payload beats
+  // Store payload beats, one copy for each stream
+  genvar stream;
+  generate
+    for (stream = 0; stream < 2; stream = stream + 1) begin : g_payload
+      ptr_regfile #(
+          .DEPTH(PAYLOAD_DEPTH),
+          .WIDTH(`PTR_DATA_W)
+      ) u_regfile (
+          .clk  (clk),
+          .we   (pay_valid),
+          .waddr({pay_buf, pay_beat}),
+          .wdata(pay_data),
+          .re   (read_valid[stream]),
+          .raddr({read_buf[stream], read_beat[stream]}),
+          .rdata(read_data[stream])
+      );
+    end
+  endgenerate
+
+  // Keep the type and sequence number of each slot for its reject. Each
+  // payload copy has one read port, and its stream owns it.
   always @(posedge clk) begin
-    if (pay_valid) begin
-      payload_reg[{pay_buf, pay_beat}] <= pay_data;
+    if (pay_valid && (pay_beat == 3'd0)) begin
+      slot_type_reg[pay_buf] <= pay_data[`PTR_F_TYPE];
+    end
+    if (pay_valid && (pay_beat == 3'd1)) begin
+      slot_echo_reg[pay_buf] <= pay_data[`PTR_F_SEQ];
     end
   end
 
@@ -349,9 +376,10 @@ module ptr_egress #(
       .push_instrument(c21_gc_instrument),
       .push_side(c21_gc_side),
       .outcome_add(outcome_use[EXCH]),
+      .read_valid(read_valid[EXCH]),
       .read_buf(read_buf[EXCH]),
       .read_beat(read_beat[EXCH]),
-      .read_data(payload_reg[{read_buf[EXCH], read_beat[EXCH]}]),
+      .read_data(read_data[EXCH]),
       .free_valid(free_valid[EXCH]),
       .free_buf(free_buf[EXCH]),
       .m_tdata(m_exch_tdata),
@@ -381,9 +409,10 @@ module ptr_egress #(
       .push_instrument(c21_gc_instrument),
       .push_side(c21_gc_side),
       .outcome_add(outcome_use[CLIENT]),
+      .read_valid(read_valid[CLIENT]),
       .read_buf(read_buf[CLIENT]),
       .read_beat(read_beat[CLIENT]),
-      .read_data(payload_reg[{read_buf[CLIENT], read_beat[CLIENT]}]),
+      .read_data(read_data[CLIENT]),
       .free_valid(free_valid[CLIENT]),
       .free_buf(free_buf[CLIENT]),
       .m_tdata(m_client_tdata),

@@ -23,7 +23,8 @@ module ptr_egress_stream #(
     input  wire                     push_side,
     // Outcome for this stream, c17
     input  wire                     outcome_add,
-    // Payload beat of the message being sent
+    // Payload beat sent in the next cycle
+    output wire                     read_valid,
     output wire [   `PTR_BUF_W-1:0] read_buf,
     output wire [  `PTR_BEAT_W-1:0] read_beat,
     input  wire [  `PTR_DATA_W-1:0] read_data,
@@ -76,6 +77,8 @@ module ptr_egress_stream #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire queue_valid;
   wire [ENTRY_W-1:0] queue_entry;
+  wire queue_gen;
+  wire [`PTR_BUF_W-1:0] queue_buf;
   wire skid_ready;
   wire send;
   wire finish;
@@ -84,6 +87,7 @@ module ptr_egress_stream #(
   wire skid_valid;
   wire [`PTR_DATA_W:0] skid_data;
   wire handshake;
+  wire [`PTR_BEAT_W-1:0] beat_next;
 
   // Queue messages in commit order
   assign push_entry = {
@@ -134,6 +138,11 @@ module ptr_egress_stream #(
       end
     end
   end
+
+  // Read the payload one cycle ahead, because the buffer output is a register
+  assign queue_gen = queue_entry[ENTRY_W-1];
+  assign queue_buf = queue_entry[ENTRY_W-2-:`PTR_BUF_W];
+  assign beat_next = load ? {`PTR_BEAT_W{1'b0}} : ((send && !finish) ? beat_reg + 1'b1 : beat_reg);
 
   always @(posedge clk) begin
     if (load) begin
@@ -223,8 +232,9 @@ module ptr_egress_stream #(
     end
   end
 
-  assign read_buf = buf_reg;
-  assign read_beat = beat_reg;
+  assign read_valid = (load && !queue_gen) || (active_reg && !gen_reg && !finish);
+  assign read_buf = load ? queue_buf : buf_reg;
+  assign read_beat = beat_next;
   assign free_valid = finish && !gen_reg;
   assign free_buf = buf_reg;
   assign m_tvalid = skid_valid;

@@ -20,7 +20,7 @@ export TMPDIR=/tmp
 echo "elab: reading $lists with top $top, log in $log"
 status=0
 yosys -Q -l "$log" -p "
-  read_slang --top $top $sources --blackboxed-module fakeram7_2048x39
+  read_slang --top $top $sources --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeregfile_64x64
   hierarchy -check -top $top
   proc
   flatten

@@ -250,7 +250,8 @@ def run_copy(row):
     env = dict(os.environ, PTR_RTL_DIR=str(work / "rtl"), PTR_BUILD_DIR=str(work / "build"))
     lint = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/ptr.f",
-         str(ROOT / "dv" / "macros" / "fakeram7_2048x39.v"), "--top-module", "ptr_top"],
+         str(ROOT / "dv" / "macros" / "fakeram7_2048x39.v"), str(ROOT / "dv" / "macros" / "fakeregfile_64x64.v"),
+         "--top-module", "ptr_top"],
         cwd=work,
         capture_output=True,
         text=True,

@@ -15,9 +15,9 @@ export SDC_FILE = $(PTR_ROOT)/syn/constraint.sdc
 # (give only the parameters that DESIGN_NAME declares)
 export VERILOG_TOP_PARAMS ?=
 
-# SRAM macros behind ptr_ram
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# SRAM macros behind ptr_ram and register files behind ptr_regfile
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # Front end and adders
