@@ -11,6 +11,8 @@ HARNESS_INPUTS = [
     "ram1024_en", "ram1024_we", "ram1024_addr", "ram1024_wdata",
     "ram2560_en", "ram2560_we", "ram2560_addr", "ram2560_wdata",
     "ram4096_en", "ram4096_we", "ram4096_addr", "ram4096_wdata",
+    "regfile64_we", "regfile64_waddr", "regfile64_wdata", "regfile64_re", "regfile64_raddr",
+    "regfile16_we", "regfile16_waddr", "regfile16_wdata", "regfile16_re", "regfile16_raddr",
     "enc_data", "dec_code",
     "fifo4_s_valid", "fifo4_s_data", "fifo4_m_ready",
     "fifo5_s_valid", "fifo5_s_data", "fifo5_m_ready",

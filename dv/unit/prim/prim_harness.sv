@@ -34,6 +34,20 @@ module prim_harness (
     input  logic [77:0] ram4096_wdata,
     output logic [77:0] ram4096_rdata,
 
+    input  logic        regfile64_we,
+    input  logic [ 5:0] regfile64_waddr,
+    input  logic [63:0] regfile64_wdata,
+    input  logic        regfile64_re,
+    input  logic [ 5:0] regfile64_raddr,
+    output logic [63:0] regfile64_rdata,
+
+    input  logic        regfile16_we,
+    input  logic [ 3:0] regfile16_waddr,
+    input  logic [23:0] regfile16_wdata,
+    input  logic        regfile16_re,
+    input  logic [ 3:0] regfile16_raddr,
+    output logic [23:0] regfile16_rdata,
+
     input  logic [31:0] enc_data,
     output logic [38:0] enc_code,
     input  logic [38:0] dec_code,
@@ -156,6 +170,33 @@ module prim_harness (
       .addr (ram4096_addr),
       .wdata(ram4096_wdata),
       .rdata(ram4096_rdata)
+  );
+
+  // Register files, one macro and one of flops
+  ptr_regfile #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_regfile64 (
+      .clk  (clk),
+      .we   (regfile64_we),
+      .waddr(regfile64_waddr),
+      .wdata(regfile64_wdata),
+      .re   (regfile64_re),
+      .raddr(regfile64_raddr),
+      .rdata(regfile64_rdata)
+  );
+
+  ptr_regfile #(
+      .DEPTH(16),
+      .WIDTH(24)
+  ) u_regfile16 (
+      .clk  (clk),
+      .we   (regfile16_we),
+      .waddr(regfile16_waddr),
+      .wdata(regfile16_wdata),
+      .re   (regfile16_re),
+      .raddr(regfile16_raddr),
+      .rdata(regfile16_rdata)
   );
 
   // SECDED pair

@@ -10,6 +10,7 @@ HERE = Path(__file__).resolve().parent
 
 SOURCES = [
     RTL / "ptr_ram.v",
+    RTL / "ptr_regfile.v",
     RTL / "ptr_secded_enc.v",
     RTL / "ptr_secded_dec.v",
     RTL / "ptr_fifo.v",
@@ -24,6 +25,6 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("group", ["ram", "secded", "stream", "mul", "bus"])
+@pytest.mark.parametrize("group", ["ram", "regfile", "secded", "stream", "mul", "bus"])
 def test_prim(group):
     run_cocotb("prim", "prim_harness", SOURCES, str(HERE / f"{group}_tests.py"), sva=False, public_all=True)
