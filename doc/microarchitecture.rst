@@ -70,7 +70,9 @@ Units
        start, counters, ``irq``
 
 Shared modules: ``ptr_ram`` (one-port RAM wrapper, flops up to 4,096 bits,
-``fakeram7_2048x39`` tiles above), ``ptr_secded_enc`` and ``ptr_secded_dec``
+``fakeram7_2048x39`` tiles above), ``ptr_regfile`` (two-port register file
+with a registered read, one ``fakeregfile_64x64`` at 64 words of 64 bits and
+flops at any other size), ``ptr_secded_enc`` and ``ptr_secded_dec``
 (Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
 stages), ``ptr_framer`` and ``ptr_seq_engine`` (the sequence tables' port,
 host access and scrub).
@@ -132,6 +134,9 @@ Order timeline
      - ``out_*``
      - Outcome and reason to ``ptr_egress`` and ``ptr_ctl``, with the
        session's account for the sequence error events
+   * - c22
+     - 
+     - Egress reads payload beat 0 of an idle stream's next message
    * - c23
      - 
      - Egress loads the first output beat
@@ -174,6 +179,41 @@ outcome is ``VOID`` or a reject has been built.
 ``gc_pending`` is set while a generated cancel waits in the egress queue and
 has not been claimed. ``gc_claim`` pulses in ``c0`` of a generated-cancel
 slot. Egress pops the queue head when that slot's outcome arrives.
+
+Payload buffer (``ptr_egress``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer holds eight slots of eight beats. It is kept in two copies, one
+for each output stream, and each copy is a ``ptr_regfile`` of 64 words of 64
+bits, so it is one ``fakeregfile_64x64`` macro. Every ``pay_*`` beat is
+written to word ``8 × slot + beat`` of both copies. A stream reads only its
+own copy, and because the read data is registered, it addresses the beat that
+it will pass to its skid buffer in the next cycle. That beat is beat 0 of the
+next message when the stream loads one, the following beat when the skid
+buffer takes the current one, and the current beat again while it stalls. The
+first beat therefore still reaches the skid buffer in ``c23``, and the stream
+sends one beat per cycle while ``tready`` stays high.
+
+A stream does not read for a generated cancel, which has no payload. A slot
+is written only between its allocation and ``c8``, and is read only after
+its outcome, so a read never meets a write of the same word.
+
+The reject built for the client needs the message type from beat 0 and the
+sequence number from beat 1 in ``c18``, while both read ports belong to the
+streams. ``ptr_egress`` therefore copies these two fields into registers per
+slot as the beats are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Payload copy
+   * - ``m_exch``
+     - ``u_egress.g_payload[0].u_regfile``
+   * - ``m_client``
+     - ``u_egress.g_payload[1].u_regfile``
+
+Word ``A`` of a copy is ``<copy>.g_macro.u_macro.mem[A]``.
 
 Slot and fields (``ptr_ingress`` to ``ptr_ref``, ``ptr_chk``, ``ptr_ord``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
