@@ -180,41 +180,6 @@ outcome is ``VOID`` or a reject has been built.
 has not been claimed. ``gc_claim`` pulses in ``c0`` of a generated-cancel
 slot. Egress pops the queue head when that slot's outcome arrives.
 
-Payload buffer (``ptr_egress``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The buffer holds eight slots of eight beats. It is kept in two copies, one
-for each output stream, and each copy is a ``ptr_regfile`` of 64 words of 64
-bits, so it is one ``fakeregfile_64x64`` macro. Every ``pay_*`` beat is
-written to word ``8 × slot + beat`` of both copies. A stream reads only its
-own copy, and because the read data is registered, it addresses the beat that
-it will pass to its skid buffer in the next cycle. That beat is beat 0 of the
-next message when the stream loads one, the following beat when the skid
-buffer takes the current one, and the current beat again while it stalls. The
-first beat therefore still reaches the skid buffer in ``c23``, and the stream
-sends one beat per cycle while ``tready`` stays high.
-
-A stream does not read for a generated cancel, which has no payload. A slot
-is written only between its allocation and ``c8``, and is read only after
-its outcome, so a read never meets a write of the same word.
-
-The reject built for the client needs the message type from beat 0 and the
-sequence number from beat 1 in ``c18``, while both read ports belong to the
-streams. ``ptr_egress`` therefore copies these two fields into registers per
-slot as the beats are written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stream
-     - Payload copy
-   * - ``m_exch``
-     - ``u_egress.g_payload[0].u_regfile``
-   * - ``m_client``
-     - ``u_egress.g_payload[1].u_regfile``
-
-Word ``A`` of a copy is ``<copy>.g_macro.u_macro.mem[A]``.
-
 Slot and fields (``ptr_ingress`` to ``ptr_ref``, ``ptr_chk``, ``ptr_ord``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -363,6 +328,43 @@ Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
 in ``ptr_ord`` marks matches pending cancel only when ``gc_room`` covers a
 whole visit, pushes each onto ``gc_push_*``, and pulses ``mc_done`` after a
 pass that found no order of the scope open.
+
+Payload buffer
+--------------
+
+The payload buffer of ``ptr_egress`` holds eight slots of eight beats. It is
+kept in two copies, one for each output stream, and each copy is a
+``ptr_regfile`` of 64 words of 64 bits, so it is one ``fakeregfile_64x64``
+macro. Every ``pay_*`` beat is written to word ``8 × slot + beat`` of both
+copies. A stream reads only its own copy, and because the read data is
+registered, it addresses the beat that it will pass to its skid buffer in
+the next cycle. That beat is beat 0 of the next message when the stream
+loads one, the following beat when the skid buffer takes the current one,
+and the current beat again while it stalls. The first beat therefore reaches
+the skid buffer in ``c23``, and the stream sends one beat per cycle while
+``tready`` stays high.
+
+A stream does not read for a generated cancel, which has no payload. A slot
+is written only between its allocation and ``c8``, and read only after its
+outcome and before it is freed, so a read never meets a write of the same
+word.
+
+The reject built for the client needs the message type from beat 0 and the
+sequence number from beat 1 in ``c18``, while both read ports belong to the
+streams. ``ptr_egress`` therefore copies these two fields into registers per
+slot as the beats are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Payload copy
+   * - ``m_exch``
+     - ``u_egress.g_payload[0].u_regfile``
+   * - ``m_client``
+     - ``u_egress.g_payload[1].u_regfile``
+
+Word ``A`` of a copy is ``<copy>.g_macro.u_macro.mem[A]``.
 
 Table pipelines
 ---------------
