@@ -21,6 +21,10 @@ module ptr_io_checker #(
     input logic [BUF_SLOTS-1:0] buf_busy,
     input logic                 pay_valid,
     input logic [    BUF_W-1:0] pay_buf,
+    input logic [          2:0] pay_beat,
+    input logic [          1:0] payload_read,
+    input logic [    BUF_W+2:0] exch_read_addr,
+    input logic [    BUF_W+2:0] client_read_addr,
     input logic [          5:0] exch_backlog,
     input logic [          5:0] client_backlog,
     input logic                 gc_push_valid,
@@ -76,6 +80,20 @@ module ptr_io_checker #(
 
   allocate_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) buf_alloc |-> buf_free && !buf_busy[buf_free_slot]);
+
+  // Check payload reads: a claimed slot, and never the word being written,
+  // whose read data the register file leaves undefined
+  exch_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[0] |-> buf_busy[exch_read_addr[BUF_W+2:3]]);
+
+  client_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[1] |-> buf_busy[client_read_addr[BUF_W+2:3]]);
+
+  exch_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[0] && pay_valid |-> exch_read_addr != {pay_buf, pay_beat});
+
+  client_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[1] && pay_valid |-> client_read_addr != {pay_buf, pay_beat});
 
   // Check the backlog bound that admission guarantees
   exch_backlog_bounded :
