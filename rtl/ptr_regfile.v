@@ -17,7 +17,9 @@ module ptr_regfile #(
 
   generate
     if ((DEPTH == 64) && (WIDTH == 64)) begin : g_macro
-      // The write mask is active high and every bit is written.
+      // Neither the LEF nor the Liberty gives the write mask polarity. The
+      // mask is tied high on the assumption that a set bit is written, which
+      // is what the simulation model does.
       fakeregfile_64x64 u_macro (
           .rdata_out(rdata),
           .raddr_in(raddr),

@@ -35,7 +35,7 @@ module fakeregfile_64x64 (
   end
 `endif
 
-  // Write the bits selected by the mask
+  // Write the bits whose mask bit is set
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
