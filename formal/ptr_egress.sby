@@ -4,7 +4,9 @@
 # The cancel task proves the harness lemmas with the property as one output.
 # Commit order and the c24 and drain bounds are bounded proofs, because pdr
 # did not converge on them in 15 minutes. Host access to the sequence tables
-# is tied off and no ECC error is injected.
+# is tied off and no ECC error is injected. The payload register files come
+# from the simulation model in dv/macros, read with FORMAL defined so that it
+# leaves out its random fill.
 
 [tasks]
 prove
