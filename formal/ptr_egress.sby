@@ -4,7 +4,9 @@
 # The cancel task proves the harness lemmas with the property as one output.
 # Commit order and the c24 and drain bounds are bounded proofs, because pdr
 # did not converge on them in 15 minutes. Host access to the sequence tables
-# is tied off and no ECC error is injected.
+# is tied off and no ECC error is injected. The payload register files come
+# from the simulation model in dv/macros, read with FORMAL defined so that it
+# leaves out its random fill.
 
 [tasks]
 prove
@@ -31,7 +33,7 @@ timing: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top ptr_egress_formal -I . ptr_defs.vh ptr_fifo.v ptr_skid.v ptr_ram.v ptr_secded_enc.v ptr_secded_dec.v ptr_seq_engine.v ptr_egress_seq.v ptr_egress_stream.v ptr_egress.v ptr_formal_props.sv ptr_egress_formal.sv
+read_slang --top ptr_egress_formal -D FORMAL -I . ptr_defs.vh ptr_fifo.v ptr_skid.v ptr_ram.v ptr_regfile.v fakeregfile_64x64.v ptr_secded_enc.v ptr_secded_dec.v ptr_seq_engine.v ptr_egress_seq.v ptr_egress_stream.v ptr_egress.v ptr_formal_props.sv ptr_egress_formal.sv
 prep -top ptr_egress_formal
 prove: chformal -assert -remove c:*commit_order* c:*first_beat_on_time* c:*backlog_drains* c:*cancel_queued* c:*lemma_cancel*
 cancel: chformal -assert -remove c:* c:*cancel_queued* c:*lemma_cancel* %u %d
@@ -48,6 +50,8 @@ opt -fast
 ../rtl/ptr_fifo.v
 ../rtl/ptr_skid.v
 ../rtl/ptr_ram.v
+../rtl/ptr_regfile.v
+../dv/macros/fakeregfile_64x64.v
 ../rtl/ptr_secded_enc.v
 ../rtl/ptr_secded_dec.v
 ../rtl/ptr_seq_engine.v
