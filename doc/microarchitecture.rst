@@ -69,8 +69,8 @@ Units
      - APB slave, timebase, host table commands, recovery, mass-cancel
        start, counters, ``irq``
 
-Shared modules: ``ptr_ram`` (one-port RAM wrapper, flops up to 4,096 bits,
-``fakeram7_2048x39`` tiles above), ``ptr_secded_enc`` and ``ptr_secded_dec``
+Shared modules: ``ptr_ram`` (one-port RAM wrapper on flops or ASAP7 SRAM
+macros, chosen by size as in Tables), ``ptr_secded_enc`` and ``ptr_secded_dec``
 (Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
 stages), ``ptr_framer`` and ``ptr_seq_engine`` (the sequence tables' port,
 host access and scrub).
@@ -419,6 +419,41 @@ are read and written in one access across parallel macros.
      - 32,768 and 16,384
      - 1
 
+Every ``ptr_ram`` picks its storage from its depth and its size in bits when
+it is elaborated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth (words)
+     - Size (bits)
+     - Storage
+   * - Any
+     - 1,024 or less
+     - Flops
+   * - Up to 64
+     - Over 1,024
+     - Columns of ``fakeram7_64x21``
+   * - 65 to 256
+     - Over 1,024
+     - Columns of ``fakeram7_256x32``
+   * - Over 256
+     - 4,096 or less
+     - Flops
+   * - Over 256
+     - Over 4,096
+     - Rows and columns of ``fakeram7_2048x39``
+
+One small macro takes far less area than 1,024 flops and their read
+multiplexer, so arrays of up to 256 words use a macro from 1,024 bits up.
+The 21-bit macro pads the table widths of 39, 78 and 312 bits by at most
+6 bits, and the 32-bit macro pads them less than the 34-bit one. At the
+minimum sizes each of the four sequence tables takes two ``fakeram7_64x21``
+macros. Every macro shows read data the cycle after ``en`` with ``we`` low, as the
+flops do, and its Liberty gives the same 218 ps clock to output and 50 ps
+setup as ``fakeram7_2048x39``. The read data is not defined after a write
+cycle.
+
 Sequence tables
 ---------------
 
@@ -540,12 +575,15 @@ Backdoor paths
 --------------
 
 Tests plant ECC errors by flipping bits of stored code words. Every table is
-a ``ptr_ram``, and word ``A`` of a ``ptr_ram`` built from macros is word
-``A % 2048`` of ``<ram>.g_macro.g_row[A / 2048].g_col[C].u_macro.mem``,
-where column ``C`` holds bits ``39C + 38`` to ``39C`` of the RAM word (the
-``C``-th 39-bit code word of a multi-word entry). A ``ptr_ram`` of at most
-4,096 bits keeps word ``A`` in ``<ram>.g_flop.mem[A]``. Bits 31:0 of a code
-word are the data and bits 38:32 the check bits. The RAMs under ``ptr_top``:
+a ``ptr_ram`` whose word holds its 39-bit code words side by side, column
+``C`` in bits ``39C + 38`` to ``39C``. A flop-built ``ptr_ram`` keeps word
+``A`` in ``<ram>.g_flop.mem[A]``. A macro-built one with macros of ``D``
+words and ``W`` bits keeps bit ``B`` of word ``A`` in bit ``B % W`` of
+``<ram>.g_macro.g_row[A / D].g_col[B / W].g_cell.u_macro.mem[A % D]``, and
+the pad bits above the top of the word are zero. The testbenches reach every
+RAM through ``dv/common/ram_backdoor.py``, which reads the geometry from the
+build. Bits 31:0 of a code word are the data and bits 38:32 the check bits.
+The RAMs under ``ptr_top``:
 
 .. list-table::
    :header-rows: 1

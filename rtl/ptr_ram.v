@@ -14,17 +14,30 @@ module ptr_ram #(
     output wire [WIDTH-1:0] rdata
 );
 
+  // Pick the storage by array size
+  // Arrays of up to 256 words and more than 1,024 bits go into the smallest
+  // macro that holds their depth, because even one such macro is far smaller
+  // than 1,024 flops and their read multiplexer. Deeper arrays keep the
+  // 4,096-bit flop limit.
+  localparam SMALL_LIMIT = 1024;
   localparam FLOP_LIMIT = 4096;
-  localparam MACRO_DEPTH = 2048;
-  localparam MACRO_WIDTH = 39;
-  localparam MACRO_ADDR_WIDTH = 11;
+  localparam USE_FLOPS = (DEPTH * WIDTH <= SMALL_LIMIT) || (DEPTH > 256 && DEPTH * WIDTH <= FLOP_LIMIT);
+
+  // Macro geometry
+  // The 64-word arrays use fakeram7_64x21, which pads widths 39, 78 and 312
+  // by at most 6 bits and takes the least area per bit of the 64-word macros.
+  // The 256-word arrays use fakeram7_256x32, which pads every width in the
+  // design less than fakeram7_256x34 does and is the smaller macro.
+  localparam MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 256) ? 256 : 2048;
+  localparam MACRO_WIDTH = (DEPTH <= 64) ? 21 : (DEPTH <= 256) ? 32 : 39;
+  localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   generate
-    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flop
+    if (USE_FLOPS) begin : g_flop
       // Keep the storage visible to testbench backdoor access
       reg [WIDTH-1:0] mem[0:DEPTH-1]  /*verilator public_flat_rw*/;
       reg [WIDTH-1:0] rdata_reg;
@@ -72,14 +85,41 @@ module ptr_ram #(
         assign row_enable = en && (row_select == ROW_INDEX);
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_col
-          fakeram7_2048x39 u_macro (
-              .rd_out (row_rdata[row*PADDED_WIDTH+column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .addr_in(macro_addr),
-              .we_in  (we),
-              .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .clk    (clk),
-              .ce_in  (row_enable)
-          );
+          wire [MACRO_WIDTH-1:0] column_rdata;
+
+          assign row_rdata[row*PADDED_WIDTH+column*MACRO_WIDTH+:MACRO_WIDTH] = column_rdata;
+
+          // Place the macro of this geometry
+          // Every branch has the same label, so that the storage is at
+          // g_macro.g_row[R].g_col[C].g_cell.u_macro.mem in every build.
+          if (MACRO_DEPTH == 64) begin : g_cell
+            fakeram7_64x21 u_macro (
+                .rd_out (column_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .clk    (clk),
+                .ce_in  (row_enable)
+            );
+          end else if (MACRO_DEPTH == 256) begin : g_cell
+            fakeram7_256x32 u_macro (
+                .rd_out (column_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .clk    (clk),
+                .ce_in  (row_enable)
+            );
+          end else begin : g_cell
+            fakeram7_2048x39 u_macro (
+                .rd_out (column_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .clk    (clk),
+                .ce_in  (row_enable)
+            );
+          end
         end
       end
 

@@ -13,6 +13,12 @@ for list in $lists; do
   sources+=" -f $list"
 done
 
+# Name every macro model as a black box
+blackboxes=""
+for model in "$(dirname "$0")"/../dv/macros/*.v; do
+  blackboxes+=" --blackboxed-module $(basename "$model" .v)"
+done
+
 mkdir -p "$(dirname "$log")"
 export TMPDIR=/tmp
 
@@ -20,7 +26,7 @@ export TMPDIR=/tmp
 echo "elab: reading $lists with top $top, log in $log"
 status=0
 yosys -Q -l "$log" -p "
-  read_slang --top $top $sources --blackboxed-module fakeram7_2048x39
+  read_slang --top $top $sources $blackboxes
   hierarchy -check -top $top
   proc
   flatten

@@ -28,6 +28,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
+MACRO_MODELS = [str(ROOT / line) for line in (ROOT / "dv" / "macros.f").read_text().split()]
 FIELDS = ["id", "unit", "class", "file", "old", "new", "test", "in_ci", "note"]
 HEADER = (
     "# Deliberate test bugs. Each row is applied only to a copy of rtl/ by scripts/mutants.py or\n"
@@ -249,8 +250,8 @@ def run_copy(row):
     target.write_text("".join(lines))
     env = dict(os.environ, PTR_RTL_DIR=str(work / "rtl"), PTR_BUILD_DIR=str(work / "build"))
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/ptr.f",
-         str(ROOT / "dv" / "macros" / "fakeram7_2048x39.v"), "--top-module", "ptr_top"],
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/ptr.f"]
+        + MACRO_MODELS + ["--top-module", "ptr_top"],
         cwd=work,
         capture_output=True,
         text=True,

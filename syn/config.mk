@@ -16,8 +16,9 @@ export SDC_FILE = $(PTR_ROOT)/syn/constraint.sdc
 export VERILOG_TOP_PARAMS ?=
 
 # SRAM macros behind ptr_ram
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+PTR_MACROS = fakeram7_64x21 fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(PTR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PTR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Front end and adders

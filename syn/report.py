@@ -16,7 +16,7 @@ def main():
     number = r"[\d.]+(?:E[+-]\d+)?"
     total = stat.split("=== design hierarchy ===")[-1]
     cells = re.findall(rf"^\s+(\d+)\s+{number}\s+cells\s*$", total, re.M)
-    macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fakeram\S*\s*$", total, re.M))
+    macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fake(?:ram|regfile)\S*\s*$", total, re.M))
     area = re.findall(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", stat)
     unbuffered = re.search(r"== unbuffered netlist\s*\nworst slack max (\S+)", timing)
     buffered = timing.split("== worst slack per path group", 1)[-1]

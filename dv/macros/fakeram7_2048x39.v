@@ -11,10 +11,13 @@ module fakeram7_2048x39 (
     input wire ce_in
 );
 
-  // Address A of a macro-built ptr_ram is word A % 2048 of
-  // <ram>.g_macro.g_row[A / 2048].g_col[C].u_macro.mem, where column C holds
-  // data bits 39*C+38 down to 39*C and the pad bits of the last column are
-  // zero. A flop-built ptr_ram holds word A in <ram>.g_flop.mem[A].
+  // Address A of a macro-built ptr_ram is word A % D of
+  // <ram>.g_macro.g_row[A / D].g_col[C].g_cell.u_macro.mem, where D and W
+  // are the depth and width of the macro, column C holds data bits W*C+W-1
+  // down to W*C and the pad bits of the last column are zero. A ptr_ram of up
+  // to 64 words uses fakeram7_64x21, one of up to 256 words fakeram7_256x32
+  // and a deeper one fakeram7_2048x39. A flop-built ptr_ram holds word A in
+  // <ram>.g_flop.mem[A].
   reg [38:0] mem[0:2047]  /*verilator public_flat_rw*/;
 
   // Fill with garbage on request

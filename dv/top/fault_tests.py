@@ -17,8 +17,10 @@ from model import messages as msg
 from model.ptr_model import PtrModel
 from model.scoreboard import APB_EVENT, Scoreboard
 from traffic import Client, Exchange, ExchangeOrder, RandomRequests
+from dv.common.ram_backdoor import ram_backdoor
 
-MACRO_DEPTH = 2048
+# Words per row of the reference tables, each row its own ptr_ram
+REF_ROW_DEPTH = 2048
 CODE_BITS = 39
 CODE_MASK = (1 << CODE_BITS) - 1
 DATA_MASK = msg.MASK32
@@ -52,7 +54,7 @@ def even(cycle):
 
 def reference_ram(name, bank, index):
     """RAM and word address of a session, instrument or account entry."""
-    return f"u_ref.u_{name}.g_bank[{bank}].g_row[{index // MACRO_DEPTH}].u_ram", index % MACRO_DEPTH
+    return f"u_ref.u_{name}.g_bank[{bank}].g_row[{index // REF_ROW_DEPTH}].u_ram", index % REF_ROW_DEPTH
 
 
 EXPOSURE_RAM = "u_exp.u_exposure.u_ram"
@@ -81,7 +83,6 @@ class Backdoor:
 
     def __init__(self, dut):
         self.dut = dut
-        self.column_counts = {}
 
     def ram(self, path):
         handle = self.dut
@@ -95,58 +96,36 @@ class Backdoor:
                 raise TestbenchError(f"backdoor: no {path} in this build ({error})") from error
         return handle
 
-    def cell(self, path, address, column):
-        """Handle holding one code word, and the code word's offset in it."""
-        ram = self.ram(path)
+    def words(self, path):
+        """Backdoor of the ptr_ram at path, which holds 39-bit code words side by side."""
         try:
-            macro = ram.g_macro
-        except AttributeError:
-            macro = None
-        if macro is not None:
-            row = macro.g_row[address // MACRO_DEPTH]
-            return row.g_col[column].u_macro.mem[address % MACRO_DEPTH], 0
-        try:
-            return ram.g_flop.mem[address], CODE_BITS * column
+            return ram_backdoor(self.ram(path))
         except AttributeError as error:
             raise TestbenchError(f"backdoor: {path} keeps its words in flops that are not visible") from error
 
+    def cell(self, path, address, column):
+        """Signal-like handle of one code word."""
+        return self.words(path).field(address, CODE_BITS * column, CODE_BITS)
+
     def columns(self, path):
-        # Keep the count, because every failed probe logs a simulator warning
-        if path in self.column_counts:
-            return self.column_counts[path]
-        ram = self.ram(path)
-        count = 0
-        while True:
-            try:
-                ram.g_macro.g_row[0].g_col[count].u_macro
-            except (AttributeError, IndexError):
-                self.column_counts[path] = count
-                return count
-            count += 1
+        """Code words per RAM word; the pad bits are fewer than one code word."""
+        return self.words(path).width // CODE_BITS
 
     def depth(self, path):
-        ram = self.ram(path)
-        rows = 0
-        while True:
-            try:
-                ram.g_macro.g_row[rows].g_col[0].u_macro
-            except (AttributeError, IndexError):
-                return rows * MACRO_DEPTH
-            rows += 1
+        return self.words(path).depth
 
     def peek(self, path, address, column):
-        handle, shift = self.cell(path, address, column)
-        return handle.value.to_unsigned() >> shift & CODE_MASK
+        return self.cell(path, address, column).value.to_unsigned()
 
     def flip(self, path, address, column, bits):
         """Invert some bits of one code word; return the word as it was."""
-        handle, shift = self.cell(path, address, column)
+        handle = self.cell(path, address, column)
         word = handle.value.to_unsigned()
         mask = 0
         for bit in bits:
-            mask |= 1 << (shift + bit)
+            mask |= 1 << bit
         handle.value = word ^ mask
-        return word >> shift & CODE_MASK
+        return word
 
     def find_order(self, session, clord, slots, skip=()):
         """Data slot of an open order, found by its session and client order ID words."""
@@ -1588,11 +1567,11 @@ def key_image(tb, backdoor):
     for bank in range(msg.KEY_BANKS):
         path = key_ram(bank)
         columns = backdoor.columns(path)
-        ram = backdoor.ram(path)
+        words = backdoor.words(path)
         for bucket in range(tb.num_orders // 8):
-            row = ram.g_macro.g_row[bucket // MACRO_DEPTH]
+            stored = words.read(bucket)
             for column in range(columns):
-                image[(bank, bucket, column)] = row.g_col[column].u_macro.mem[bucket % MACRO_DEPTH].value.to_unsigned()
+                image[(bank, bucket, column)] = stored >> (CODE_BITS * column) & CODE_MASK
     return image
 
 

@@ -6,6 +6,8 @@ from dataclasses import dataclass
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from dv.common.ram_backdoor import ram_backdoor
+
 from exp_model import (
     HOP_READ,
     HOP_RESTORE,
@@ -418,21 +420,21 @@ class ExpBench:
             waited += 1
             assert waited < limit, "pipelines never empty"
 
-    def exposure_macro(self, word):
-        return self.dut.u_exposure.u_ram.g_macro.g_row[0].g_col[word].u_macro
+    def exposure_word(self, account, word):
+        return ram_backdoor(self.dut.u_exposure.u_ram).field(account, CODE_WIDTH * word, CODE_WIDTH)
 
-    def position_macro(self, bank, way, word):
+    def position_word(self, bank, index, way, word):
         column = way * WAY_WORDS + word
-        return self.dut.u_position.g_bank[bank].u_ram.g_macro.g_row[0].g_col[column].u_macro
+        return ram_backdoor(self.dut.u_position.g_bank[bank].u_ram).field(index, CODE_WIDTH * column, CODE_WIDTH)
 
     def peek_exposure(self, account, word):
-        return self.exposure_macro(word).mem[account].value.to_unsigned()
+        return self.exposure_word(account, word).value.to_unsigned()
 
     def poke_exposure(self, account, word, code):
-        self.exposure_macro(word).mem[account].value = code
+        self.exposure_word(account, word).value = code
 
     def peek_position(self, bank, index, way, word):
-        return self.position_macro(bank, way, word).mem[index].value.to_unsigned()
+        return self.position_word(bank, index, way, word).value.to_unsigned()
 
     def poke_position(self, bank, index, way, word, code):
-        self.position_macro(bank, way, word).mem[index].value = code
+        self.position_word(bank, index, way, word).value = code

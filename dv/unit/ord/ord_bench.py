@@ -6,6 +6,8 @@ from dataclasses import dataclass, field
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
+from dv.common.ram_backdoor import ram_backdoor
+
 from ord_model import (
     OST_FULL,
     OST_OK,
@@ -15,7 +17,7 @@ from ord_model import (
 
 CLOCK_PERIOD_PS = 2560
 C_SLOT, C_KEY, C_OP, C_X1, C_X2 = 1, 2, 12, 15, 16
-MACRO_DEPTH = 2048
+CODE_BITS = 39
 CODE_W = 39
 FAULT_W = 56
 FAULT_VALID_BIT, FAULT_GLOBAL_BIT = 55, 54
@@ -490,8 +492,8 @@ class OrdBench:
     # -------------------------------------------------------------- backdoor
 
     def macro_word(self, ram, address, column):
-        row = address // MACRO_DEPTH
-        return ram.g_macro.g_row[row].g_col[column].u_macro.mem[address % MACRO_DEPTH]
+        """Signal-like handle of code word column of one RAM word."""
+        return ram_backdoor(ram).field(address, CODE_BITS * column, CODE_BITS)
 
     def data_ram(self):
         return self.dut.u_pipe.u_ram

@@ -34,6 +34,36 @@ module prim_harness (
     input  logic [77:0] ram4096_wdata,
     output logic [77:0] ram4096_rdata,
 
+    input  logic        ram32_en,
+    input  logic        ram32_we,
+    input  logic [ 4:0] ram32_addr,
+    input  logic [77:0] ram32_wdata,
+    output logic [77:0] ram32_rdata,
+
+    input  logic        ram64x39_en,
+    input  logic        ram64x39_we,
+    input  logic [ 5:0] ram64x39_addr,
+    input  logic [38:0] ram64x39_wdata,
+    output logic [38:0] ram64x39_rdata,
+
+    input  logic        ram128_en,
+    input  logic        ram128_we,
+    input  logic [ 6:0] ram128_addr,
+    input  logic [35:0] ram128_wdata,
+    output logic [35:0] ram128_rdata,
+
+    input  logic        ram256_en,
+    input  logic        ram256_we,
+    input  logic [ 7:0] ram256_addr,
+    input  logic [79:0] ram256_wdata,
+    output logic [79:0] ram256_rdata,
+
+    input  logic        ram512_en,
+    input  logic        ram512_we,
+    input  logic [ 8:0] ram512_addr,
+    input  logic [ 7:0] ram512_wdata,
+    output logic [ 7:0] ram512_rdata,
+
     input  logic [31:0] enc_data,
     output logic [38:0] enc_code,
     input  logic [38:0] dec_code,
@@ -98,6 +128,18 @@ module prim_harness (
 
   // Flop RAMs
   ptr_ram #(
+      .DEPTH(512),
+      .WIDTH(8)
+  ) u_ram512 (
+      .clk  (clk),
+      .en   (ram512_en),
+      .we   (ram512_we),
+      .addr (ram512_addr),
+      .wdata(ram512_wdata),
+      .rdata(ram512_rdata)
+  );
+
+  ptr_ram #(
       .DEPTH(16),
       .WIDTH(39)
   ) u_ram16 (
@@ -109,6 +151,7 @@ module prim_harness (
       .rdata(ram16_rdata)
   );
 
+  // Small macro RAMs
   ptr_ram #(
       .DEPTH(64),
       .WIDTH(64)
@@ -121,7 +164,55 @@ module prim_harness (
       .rdata(ram64_rdata)
   );
 
-  // Macro RAMs
+  ptr_ram #(
+      .DEPTH(32),
+      .WIDTH(78)
+  ) u_ram32 (
+      .clk  (clk),
+      .en   (ram32_en),
+      .we   (ram32_we),
+      .addr (ram32_addr),
+      .wdata(ram32_wdata),
+      .rdata(ram32_rdata)
+  );
+
+  ptr_ram #(
+      .DEPTH(64),
+      .WIDTH(39)
+  ) u_ram64x39 (
+      .clk  (clk),
+      .en   (ram64x39_en),
+      .we   (ram64x39_we),
+      .addr (ram64x39_addr),
+      .wdata(ram64x39_wdata),
+      .rdata(ram64x39_rdata)
+  );
+
+  ptr_ram #(
+      .DEPTH(128),
+      .WIDTH(36)
+  ) u_ram128 (
+      .clk  (clk),
+      .en   (ram128_en),
+      .we   (ram128_we),
+      .addr (ram128_addr),
+      .wdata(ram128_wdata),
+      .rdata(ram128_rdata)
+  );
+
+  ptr_ram #(
+      .DEPTH(256),
+      .WIDTH(80)
+  ) u_ram256 (
+      .clk  (clk),
+      .en   (ram256_en),
+      .we   (ram256_we),
+      .addr (ram256_addr),
+      .wdata(ram256_wdata),
+      .rdata(ram256_rdata)
+  );
+
+  // Large macro RAMs
   ptr_ram #(
       .DEPTH(1024),
       .WIDTH(39)

@@ -5,11 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from dv.common.ram_backdoor import RamBackdoor
 from prim_common import start_harness
 
-MACRO_DEPTH = 2048
-MACRO_WIDTH = 39
-FLOP_LIMIT = 4096
 
 
 class RamPort:
@@ -20,9 +18,8 @@ class RamPort:
         self.name = name
         self.depth = depth
         self.width = width
-        self.ram = getattr(dut, f"u_{name}")
-        self.uses_flops = depth * width <= FLOP_LIMIT
-        self.columns = -(-width // MACRO_WIDTH)
+        self.backdoor = RamBackdoor(getattr(dut, f"u_{name}"))
+        self.uses_flops = self.backdoor.macro is None
         self.mask = (1 << width) - 1
 
     def port(self, signal):
@@ -37,55 +34,61 @@ class RamPort:
     def rdata(self):
         return self.port("rdata").value.to_unsigned()
 
-    def macro_word(self, address, column):
-        row = address // MACRO_DEPTH
-        macro = self.ram.g_macro.g_row[row].g_col[column].u_macro
-        return macro.mem[address % MACRO_DEPTH]
-
     def peek(self, address):
-        if self.uses_flops:
-            return self.ram.g_flop.mem[address].value.to_unsigned()
-        word = 0
-        for column in range(self.columns):
-            part = self.macro_word(address, column).value.to_unsigned()
-            word |= part << (column * MACRO_WIDTH)
-        return word & self.mask
+        return self.backdoor.read(address) & self.mask
 
     def poke(self, address, value):
-        if self.uses_flops:
-            self.ram.g_flop.mem[address].value = value
-            return
-        for column in range(self.columns):
-            part = (value >> (column * MACRO_WIDTH)) & ((1 << MACRO_WIDTH) - 1)
-            self.macro_word(address, column).value = part
+        self.backdoor.write(address, value)
 
     def pad_bits(self, address):
         """Return the pad bits of the last macro column, which must stay zero."""
-        if self.uses_flops or self.width == self.columns * MACRO_WIDTH:
-            return 0
-        last = self.columns - 1
-        used = self.width - last * MACRO_WIDTH
-        return self.macro_word(address, last).value.to_unsigned() >> used
+        return self.backdoor.read(address) >> self.width
+
+    def describe(self):
+        if self.uses_flops:
+            return "flops"
+        macro = f"{self.backdoor.macro_depth}x{self.backdoor.macro_width}"
+        return f"{self.backdoor.rows} x {self.backdoor.columns} fakeram7_{macro} macros"
 
 
-def interesting_addresses(depth):
+def interesting_addresses(depth, macro_depth):
     """Return the ends of the array and both sides of every macro row edge."""
     picks = {0, 1, depth - 1, depth - 2}
-    for edge in range(MACRO_DEPTH, depth, MACRO_DEPTH):
+    for edge in range(macro_depth, depth, macro_depth):
         picks.update({edge - 1, edge})
     return sorted(a for a in picks if 0 <= a < depth)
 
 
-async def check_ram(dut, name, depth, width, operations):
+async def check_read_after_write(dut, ram, addresses):
+    """Read each word in the cycle after its write, then hold it over idle cycles."""
+    for address in addresses:
+        value = random.getrandbits(ram.width)
+        await FallingEdge(dut.clk)
+        ram.drive(1, 1, address, value)
+        await FallingEdge(dut.clk)
+        ram.drive(1, 0, address, random.getrandbits(ram.width))
+        await FallingEdge(dut.clk)
+        ram.drive(0, random.getrandbits(1), address ^ 1, random.getrandbits(ram.width))
+        got = ram.rdata()
+        assert got == value, f"{ram.name}: read after write of {address:#x} gave {got:#x}, expected {value:#x}"
+        await FallingEdge(dut.clk)
+        assert ram.rdata() == value, f"{ram.name}: rdata of {address:#x} not held while idle"
+        assert ram.peek(address) == value, f"{ram.name}: backdoor word {address:#x} differs after write"
+    ram.drive(0, 0, 0, 0)
+    dut._log.info("%s: %d reads right after their writes match", ram.name, len(addresses))
+
+
+async def check_ram(dut, name, depth, width, operations, macro=None):
     ram = RamPort(dut, name, depth, width)
-    kind = "flops" if ram.uses_flops else f"{ram.columns} macro columns"
-    dut._log.info("%s: %d x %d built from %s", name, depth, width, kind)
+    dut._log.info("%s: %d x %d built from %s", name, depth, width, ram.describe())
+    built = None if ram.uses_flops else f"{ram.backdoor.macro_depth}x{ram.backdoor.macro_width}"
+    assert built == macro, f"{name}: built from {ram.describe()}, expected {macro or 'flops'}"
 
     # Take the random start-up contents as the model
     model = {address: ram.peek(address) for address in range(depth)}
 
     # Write by front door and check by backdoor
-    addresses = interesting_addresses(depth) + random.sample(range(depth), min(depth, 64))
+    addresses = interesting_addresses(depth, ram.backdoor.macro_depth) + random.sample(range(depth), min(depth, 64))
     for address in addresses:
         await FallingEdge(dut.clk)
         model[address] = random.getrandbits(width)
@@ -136,6 +139,8 @@ async def check_ram(dut, name, depth, width, operations):
     ram.drive(0, 0, 0, 0)
     dut._log.info("%s: %d random operations with %d reads match the model", name, operations, reads)
 
+    await check_read_after_write(dut, ram, interesting_addresses(depth, ram.backdoor.macro_depth))
+
 
 @cocotb.test()
 async def ram_flop_16x39(dut):
@@ -144,24 +149,54 @@ async def ram_flop_16x39(dut):
 
 
 @cocotb.test()
-async def ram_flop_64x64(dut):
+async def ram_flop_512x8(dut):
     await start_harness(dut)
-    await check_ram(dut, "ram64", 64, 64, 2000)
+    await check_ram(dut, "ram512", 512, 8, 2000)
+
+
+@cocotb.test()
+async def ram_small_macro_32x78(dut):
+    await start_harness(dut)
+    await check_ram(dut, "ram32", 32, 78, 2000, "64x21")
+
+
+@cocotb.test()
+async def ram_small_macro_64x39(dut):
+    await start_harness(dut)
+    await check_ram(dut, "ram64x39", 64, 39, 2000, "64x21")
+
+
+@cocotb.test()
+async def ram_small_macro_64x64(dut):
+    await start_harness(dut)
+    await check_ram(dut, "ram64", 64, 64, 2000, "64x21")
+
+
+@cocotb.test()
+async def ram_medium_macro_128x36(dut):
+    await start_harness(dut)
+    await check_ram(dut, "ram128", 128, 36, 2000, "256x32")
+
+
+@cocotb.test()
+async def ram_medium_macro_256x80(dut):
+    await start_harness(dut)
+    await check_ram(dut, "ram256", 256, 80, 3000, "256x32")
 
 
 @cocotb.test()
 async def ram_macro_1024x39(dut):
     await start_harness(dut)
-    await check_ram(dut, "ram1024", 1024, 39, 3000)
+    await check_ram(dut, "ram1024", 1024, 39, 3000, "2048x39")
 
 
 @cocotb.test()
 async def ram_macro_2560x41(dut):
     await start_harness(dut)
-    await check_ram(dut, "ram2560", 2560, 41, 3000)
+    await check_ram(dut, "ram2560", 2560, 41, 3000, "2048x39")
 
 
 @cocotb.test()
 async def ram_macro_4096x78(dut):
     await start_harness(dut)
-    await check_ram(dut, "ram4096", 4096, 78, 3000)
+    await check_ram(dut, "ram4096", 4096, 78, 3000, "2048x39")
