@@ -1,5 +1,6 @@
 """Backdoor access to the stored words of one ptr_ram."""
 
+from cocotb.handle import Immediate
 from cocotb.types import LogicArray
 
 
@@ -75,7 +76,10 @@ class RamBackdoor:
             base = column * self.macro_width
             column_mask = (mask >> base) & ((1 << self.macro_width) - 1)
             old = handle.value.to_unsigned()
-            handle.value = (old & ~column_mask) | ((value >> base) & column_mask)
+            # Write at once, because a field can share a column with the next
+            # one written in the same step, and a scheduled write would then
+            # undo the first.
+            handle.value = Immediate((old & ~column_mask) | ((value >> base) & column_mask))
 
     def read(self, address):
         return self.read_bits(address, 0, self.width)
