@@ -145,6 +145,7 @@ module ptr_ctl #(
   reg phase_reg;
   reg [`PTR_TIME_W-1:0] now_reg;
   reg init_seen_reg;
+  reg gate_ready_reg;
 
   // Plain registers
   reg [`PTR_APB_DATA_W-1:0] prdata_reg;
@@ -638,6 +639,18 @@ module ptr_ctl #(
     end
   end
 
+  // Register the init handshake
+  // The AND of every unit's init flag would otherwise run from a flop in one
+  // unit through ptr_ctl into the admission logic of another in one cycle.
+  // Init flags only rise after reset, so one cycle of delay is harmless.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_ready_reg <= 1'b0;
+    end else begin
+      gate_ready_reg <= &init_done_units;
+    end
+  end
+
   // Drive outputs
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pready = 1'b1;
@@ -646,7 +659,7 @@ module ptr_ctl #(
 
   assign phase = phase_reg;
   assign now = now_reg;
-  assign gate_ready = &init_done_units;
+  assign gate_ready = gate_ready_reg;
   assign age_timeout = age_timeout_reg;
 
   assign mc_valid = mc_valid_reg;

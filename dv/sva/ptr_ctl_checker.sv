@@ -129,7 +129,7 @@ module ptr_ctl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> now == $past(now) + 1'b1);
 
   gate_ready_from_units :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_ready == &init_done_units);
+  assert property (@(posedge clk) disable iff (!rst_n) gate_ready == $past(&init_done_units));
 
   // Check faults reach reject-new in the next cycle
   for (genvar unit = 0; unit < `PTR_UNITS; unit++) begin : g_fault
