@@ -137,6 +137,14 @@ last beat ``fL``, and processes events in cycle order:
    ``w + 1 ≤ c0``.
 #. Host table commands act at the cycle their ``TBL_CMD`` write completes.
 
+The model places the key of every new order it accepts with the hash and the
+rule of "Order-key placement" in the specification, and frees the way when
+the order is deleted or its way is cleared. A new order is predicted table
+full when no data slot is free or when every way of its four candidate
+buckets is taken, a way with a planted uncorrectable error included. When a
+test has found a key's way through the backdoor, the model compares it with
+its own placement as the order enters.
+
 Where the specification allows either outcome, the model computes every
 outcome that the allowed orderings give, accepts the one the design chose,
 and logs that it did. This happens for these cases:
@@ -153,7 +161,7 @@ and logs that it did. This happens for these cases:
 * a position entry whose quantities are all zero, which may read as not found
   or as an entry of zeros;
 * table error for any request while an order-key way holds an uncorrectable
-  error, because the model does not know which bucket a key maps to.
+  error, in whichever bucket that way is.
 
 The ``m_exch`` and ``m_client`` sequence numbers are stamped in the order the
 frames are seen on each stream, because generated cancels may fall between
@@ -377,6 +385,20 @@ last column names the design-review concern that the test is there to catch.
        sequence gap whose frame still applies
      - Global reject-new that could not be left, and a reject deleting an
        order with a request pending
+   * - ``full_bucket_reject``
+     - min
+     - Eighteen new orders, chosen with the model's hash, fill every way of
+       one key's four candidate buckets. Seven of them have the same four
+       buckets as the key. The others share its buckets in banks 0 to 2 and
+       have other buckets in bank 3, and two of those go to their bank 3
+       bucket first, so that the rest are placed in the shared buckets. The
+       key ways read through the backdoor must be the ones the placement
+       rule gives. The key is then refused as table full with the exact
+       reject, an order with no shared bucket and one with room in its bank 3
+       bucket are forwarded, and after a cancel and cancel-ack of the order
+       in way 1 of the key's bank 1 bucket the key is forwarded into that way
+     - Table full raised or missed by the key hash or the least-loaded
+       placement while data slots remain
 
 Cover points
 ~~~~~~~~~~~~
@@ -813,8 +835,7 @@ Not yet covered
 
 The following are not exercised by any top-level test:
 
-* mass cancel with four matching orders in one bucket (bucket placement is
-  not visible at the ports);
+* mass cancel with four matching orders in one bucket;
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
@@ -826,8 +847,7 @@ The following are not exercised by any top-level test:
 * an account field at or above ``NUM_SESSIONS`` when a sequence entry error
   is found, and a feedback frame whose session entry is uncorrectable, whose
   outcome the specification does not give;
-* a full-bucket reject, because the specification gives no key hash (the ord
-  unit test covers it);
+* a full-bucket reject on the intermediate and maximum builds;
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.

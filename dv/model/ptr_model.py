@@ -109,6 +109,37 @@ REFERENCE_MASKS = {
 }
 
 
+# Order-key hash
+KEY_HASH_SEED = 0x9E3779B97F4A7C15
+KEY_MASK = (1 << 48) - 1
+KEY_BUCKET_BITS = 16
+
+
+def key_hash_masks():
+    masks = []
+    state = KEY_HASH_SEED
+    for _ in range(KEY_BANKS * KEY_BUCKET_BITS):
+        state ^= state << 13 & MASK64
+        state ^= state >> 7
+        state ^= state << 17 & MASK64
+        masks.append(state & KEY_MASK)
+    return masks
+
+
+KEY_HASH_MASKS = key_hash_masks()
+
+
+def key_buckets(session, clord, num_orders):
+    """Candidate bucket of an order key in each key bank."""
+    key = (session << 32 | clord) & KEY_MASK
+    bits = (num_orders // 8).bit_length() - 1
+    buckets = []
+    for bank in range(KEY_BANKS):
+        masks = KEY_HASH_MASKS[KEY_BUCKET_BITS * bank : KEY_BUCKET_BITS * bank + bits]
+        buckets.append(sum(((key & mask).bit_count() & 1) << bit for bit, mask in enumerate(masks)))
+    return buckets
+
+
 def add_sat(value, amount):
     return min(value + amount, MASK64)
 
@@ -286,10 +317,14 @@ class PtrModel:
         self.releases = []
         self.lost_slots = 0
 
+        # Key ways by (bank * buckets + bucket, way), and the way of each live key
+        self.key_ways = {}
+        self.key_places = {}
+        self.found_places = {}
+
         # Entries with uncorrectable errors, and what the testbench knows of the order table layout
         self.sequence_errors = {}
         self.key_errors = {}
-        self.key_ways = {}
         self.order_slots = {}
         self.lost_orders = {}
 
@@ -600,6 +635,8 @@ class PtrModel:
 
         if kind == NEW:
             full = len(self.orders) + self.lost_slots >= self.num_orders
+            if self.key_way_for(message.session, message.clord) is None:
+                full = True
             key = (account, message.instrument)
             if key not in self.positions and len(self.positions) >= self.num_instruments:
                 full = True
@@ -650,6 +687,7 @@ class PtrModel:
                 total=message.quantity,
                 accepted_c0=c0,
             )
+            self.take_key_way(key, c0)
         elif message.type == CANCEL:
             self.orders[key].pending = PENDING_CANCEL
         elif message.type == REPLACE:
@@ -725,7 +763,9 @@ class PtrModel:
             self.releases.append(Release(last_cycle, order.account, order.instrument, order.side, notional, quantity))
 
     def delete(self, order):
-        del self.orders[(order.session, order.clord)]
+        key = (order.session, order.clord)
+        del self.orders[key]
+        self.free_key_way(key)
 
     def match(self, message, order, last_cycle, op_cycle):
         """Order-table effect of one feedback message; False when it does not match."""
@@ -811,9 +851,41 @@ class PtrModel:
                 return error
         return None
 
+    def key_way_taken(self, index, way):
+        # A way with an uncorrectable error stays taken until a clear way
+        return (index, way) in self.key_ways or (index, way) in self.key_errors
+
+    def key_way_for(self, session, clord):
+        """Index and way that a new key takes, or None when its four candidate buckets are full."""
+        buckets_per_bank = self.num_orders // 8
+        best = None
+        for bank, bucket in enumerate(key_buckets(session, clord, self.num_orders)):
+            index = bank * buckets_per_bank + bucket
+            free = [way for way in range(KEY_WAYS) if not self.key_way_taken(index, way)]
+            if free and (best is None or len(free) > best[0]):
+                best = (len(free), index, free[0])
+        return None if best is None else best[1:]
+
+    def take_key_way(self, key, c0):
+        place = self.key_way_for(*key)
+        if place is None:
+            self.note(f"order {key[0]}/{key[1]} with c0 {c0} entered with no free key way")
+            return
+        found = self.found_places.pop(key, None)
+        if found is not None and found != place:
+            self.error(f"order {key[0]}/{key[1]}: key found in way {found}, placement rule gives {place}", c0)
+            place = found
+        self.key_ways[place] = key
+        self.key_places[key] = place
+
+    def free_key_way(self, key):
+        place = self.key_places.pop(key, None)
+        if place is not None and self.key_ways.get(place) == key:
+            del self.key_ways[place]
+
     def place_key(self, index, way, session, clord):
-        """Record the way that holds an order's key, as the testbench found it."""
-        self.key_ways[(index, way)] = (session, clord)
+        """Record the way in which the testbench found an order's key, for a check when the order enters."""
+        self.found_places[(session, clord)] = (index, way)
 
     def plant_key_error(self, index, way, slot_readable=True):
         self.key_errors[(index, way)] = {"slot_readable": slot_readable}
@@ -822,6 +894,8 @@ class PtrModel:
         """Write a key way empty and delete its order, whose exposure stays reserved."""
         error = self.key_errors.pop((index, way), None)
         key = self.key_ways.pop((index, way), None)
+        if key is not None:
+            self.key_places.pop(key, None)
         order = self.orders.get(key) if key is not None else None
         if order is not None:
             del self.orders[key]

@@ -1,13 +1,20 @@
 """Order table races, replaces, exchange rejects and recovery."""
 
+from collections import deque
+
 import cocotb
 
-from fault_tests import outcome
-from harness import Instrument, bring_up, standard_config
+from fault_tests import DATA_MASK, Backdoor, Checks, FaultPlan, changed_ways, key_image, outcome
+from harness import Instrument, build_sizes, bring_up, standard_config
 from model import messages as msg
+from model.ptr_model import KEY_BUCKET_BITS, PtrModel, key_buckets
 from traffic import Client, Exchange, ExchangeOrder
 
 RACE_OFFSETS = range(-8, 18, 2)
+
+# Session 7, client order ID 1000, at 4,096 and 32,768 orders
+HASH_EXAMPLE = {4096: [382, 60, 275, 186], 32768: [3966, 1596, 3859, 3770]}
+FULL_TARGET = (5, 0x2468)
 
 
 def forwarded(tb, session, clord, type_):
@@ -357,3 +364,247 @@ async def exchange_reject_new(dut):
 
     await tb.read_state(config)
     tb.finish()
+
+
+# Full candidate buckets
+
+def key_syndrome(key, banks, num_orders):
+    """Buckets of a 48-bit key in some banks, packed into one integer."""
+    buckets = key_buckets(key >> 32, key & msg.MASK32, num_orders)
+    value = 0
+    for bank in banks:
+        value = value << KEY_BUCKET_BITS | buckets[bank]
+    return value
+
+
+def null_space(columns):
+    """Basis of the combinations of columns that XOR to zero, as bit masks over the columns."""
+    pivots = {}
+    basis = []
+    for bit, column in enumerate(columns):
+        combination = 1 << bit
+        while column:
+            top = column.bit_length() - 1
+            if top not in pivots:
+                pivots[top] = (column, combination)
+                break
+            column ^= pivots[top][0]
+            combination ^= pivots[top][1]
+        else:
+            basis.append(combination)
+    return basis
+
+
+def sharing_keys(target, banks, num_sessions, num_orders):
+    """Every key with a session below num_sessions that has the target's buckets in the given banks."""
+    # Each bucket bit is a parity, so these keys are the target XOR the null space of the hash
+    bits = 32 + (num_sessions - 1).bit_length()
+    basis = null_space([key_syndrome(1 << bit, banks, num_orders) for bit in range(bits)])
+    base = target[0] << 32 | target[1]
+    keys = []
+    for choice in range(1 << len(basis)):
+        offset = 0
+        for position, vector in enumerate(basis):
+            if choice >> position & 1:
+                offset ^= vector
+        key = base ^ offset
+        keys.append((key >> 32, key & msg.MASK32))
+    return keys
+
+
+def shortest_fill(groups):
+    """Shortest order of group picks that takes every way of buckets 0 to 3.
+
+    groups holds (bucket names by bank, number of keys). Buckets 0 to 3 are the
+    target's, and each key goes where the placement rule puts it.
+    """
+    names = sorted({name for buckets, _ in groups for name in buckets})
+    start = (tuple(0 for _ in names), tuple(count for _, count in groups))
+    previous = {start: None}
+    queue = deque([start])
+    while queue:
+        state = queue.popleft()
+        taken = dict(zip(names, state[0]))
+        if all(taken[name] == msg.KEY_WAYS for name in range(4)):
+            picks = []
+            while previous[state] is not None:
+                state, pick = previous[state]
+                picks.append(pick)
+            return picks[::-1]
+        for number, (buckets, _) in enumerate(groups):
+            if not state[1][number]:
+                continue
+            room = [bank for bank, name in enumerate(buckets) if taken[name] < msg.KEY_WAYS]
+            if not room:
+                continue
+            bank = min(room, key=lambda bank: (taken[buckets[bank]], bank))
+            after = dict(taken)
+            after[buckets[bank]] += 1
+            left = list(state[1])
+            left[number] -= 1
+            following = (tuple(after[name] for name in names), tuple(left))
+            if following not in previous:
+                previous[following] = (state, number)
+                queue.append(following)
+    return None
+
+
+def full_bucket_plan(num_sessions, num_instruments, num_orders, log):
+    """Keys that fill every way of the target's four buckets, and where each one goes."""
+    target = FULL_TARGET
+    home = key_buckets(*target, num_orders)
+
+    # Group the keys that share banks 0 to 2 with the target by their bank 3 bucket
+    groups = {}
+    for key in sharing_keys(target, (0, 1, 2), num_sessions, num_orders):
+        groups.setdefault(key_buckets(*key, num_orders)[3], []).append(key)
+    siblings = [key for key in groups.pop(home[3]) if key != target]
+    helpers = [groups[bucket] for bucket in sorted(groups)[:2]]
+    log.info("target %d/%d has buckets %s; %d keys share all four, %d share banks 0 to 2 only",
+             *target, home, len(siblings), sum(len(keys) for keys in groups.values()))
+
+    # Find the order of picks, with two helper buckets in bank 3 that only the helpers reach
+    picks = shortest_fill([((0, 1, 2, 3), len(siblings))]
+                          + [((0, 1, 2, 4 + number), len(keys)) for number, keys in enumerate(helpers)])
+    if picks is None:
+        raise AssertionError("no order of the sibling and helper keys fills the target's buckets")
+    pools = [list(siblings)] + [list(keys) for keys in helpers]
+    fillers = [pools[pick].pop(0) for pick in picks]
+
+    # Place every key with the model's rule
+    model = PtrModel(num_sessions, num_instruments, num_orders, log)
+    for key in fillers:
+        model.take_key_way(key, 0)
+    places = dict(model.key_ways)
+    assert model.key_way_for(*target) is None, "the model still finds a free way for the target"
+    used = {place for key in fillers for place in enumerate(key_buckets(*key, num_orders))}
+    unrelated = next((3, clord) for clord in range(1, 1 << 16)
+                     if not used & set(enumerate(key_buckets(3, clord, num_orders))))
+    neighbour = pools[1][0]
+    extra = {}
+    for key in (unrelated, neighbour):
+        model.take_key_way(key, 0)
+        extra[model.key_places[key]] = key
+    return target, fillers, places, unrelated, neighbour, extra
+
+
+def way_names(places, num_orders):
+    """(bank, bucket, way) of each key-way index and way."""
+    buckets = num_orders // 8
+    return {(index // buckets, index % buckets, way): key for (index, way), key in places.items()}
+
+
+def check_ways(tb, checks, label, before, after, places):
+    """Compare the key ways that changed with the ones the rule gives, and find each key's ID in its way."""
+    expected = way_names(places, tb.num_orders)
+    changed = changed_ways(before, after)
+    checks.expect(changed == sorted(expected), f"{label}: key ways {changed} changed, expected {sorted(expected)}")
+    for (bank, bucket, way), (session, clord) in sorted(expected.items()):
+        words = [after[(bank, bucket, 2 * way + word)] & DATA_MASK for word in range(2)]
+        checks.expect(clord in words, f"{label}: way {bank}/{bucket}/{way} holds {[hex(w) for w in words]}, "
+                      f"not the ID of order {session}/{clord}")
+    tb.log.info("%s: key ways %s changed", label, changed)
+
+
+def reply_to(tb, stream, message):
+    """The outcome frame of a request on one output stream."""
+    for frame in tb.epoch.outputs[stream]:
+        data = frame.data
+        if frame.generated or msg.decode(data).session != message.session:
+            continue
+        if stream == "m_client" and msg.field_u32(data, 24) == message.seq:
+            return frame
+        if stream == "m_exch" and msg.field_u32(data, 12) == message.clord and data[2] == message.type:
+            return frame
+    return None
+
+
+def stream_number(tb, stream, frame):
+    """Sequence number that a frame should carry: one more than the session's earlier frames on the stream."""
+    session = msg.decode(frame.data).session
+    frames = tb.epoch.outputs[stream]
+    return 1 + sum(1 for earlier in frames[: frame.position] if msg.decode(earlier.data).session == session)
+
+
+@cocotb.test()
+async def full_bucket_reject(dut):
+    num_sessions, num_instruments, num_orders = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=69)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Check the model's hash against the worked example
+    for size, buckets in HASH_EXAMPLE.items():
+        found = key_buckets(7, 1000, size)
+        assert found == buckets, f"hash of 7/1000 at {size} orders gives buckets {found}, expected {buckets}"
+    target, fillers, places, unrelated, neighbour, extra = full_bucket_plan(num_sessions, num_instruments,
+                                                                            num_orders, tb.log)
+    names = way_names(places, num_orders)
+    tb.log.info("%d orders fill the target's buckets: %s", len(fillers),
+                ", ".join(f"{session}/{clord} to {bank}/{bucket}/{way}"
+                          for (bank, bucket, way), (session, clord) in names.items()))
+
+    # Enter the filling orders and find each key in its way
+    empty = key_image(tb, backdoor)
+    sent = {key: client.send(client.new(key[0], 1, msg.BUY, 100, 10, clord=key[1])) for key in fillers}
+    await tb.drain()
+    results = [outcome(tb, message) for message in sent.values()]
+    checks.expect(results == ["forward"] * len(fillers), f"filling orders gave {results}")
+    full = key_image(tb, backdoor)
+    check_ways(tb, checks, "filling orders", empty, full, places)
+
+    # Send the target, which finds no free way
+    first = client.send(client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1]))
+    await tb.drain()
+    reject = reply_to(tb, "m_client", first)
+    checks.expect(reject is not None and reply_to(tb, "m_exch", first) is None,
+                  "target with its buckets full was forwarded or has no reject")
+    if reject is not None:
+        expected = msg.reject_bytes(first.encode(), msg.TABLE_FULL, stream_number(tb, "m_client", reject))
+        tb.log.info("target %d/%d with its buckets full: reason %s", *target, msg.reason_name(reject.data[21]))
+        checks.expect(reject.data == expected, f"reject of the target is {reject.data.hex()}, "
+                      f"expected {expected.hex()}")
+    checks.expect(changed_ways(full, key_image(tb, backdoor)) == [], "the rejected target took a key way")
+
+    # Send an order that shares no bucket and one whose fourth bucket has room
+    others = [client.send(client.new(key[0], 1, msg.SELL, 100, 10, clord=key[1])) for key in (unrelated, neighbour)]
+    await tb.drain()
+    results = [outcome(tb, message) for message in others]
+    tb.log.info("unrelated order %d/%d and order %d/%d with three full buckets: %s",
+                *unrelated, *neighbour, results)
+    checks.expect(results == ["forward", "forward"], f"orders beside the full buckets gave {results}")
+    beside = key_image(tb, backdoor)
+    check_ways(tb, checks, "orders beside the full buckets", full, beside, extra)
+
+    # Free way 1 of the target's bank 1 bucket with a cancel and its cancel-ack
+    bucket = key_buckets(*target, num_orders)[1]
+    freed = names[(1, bucket, 1)]
+    book = ExchangeOrder(sent[freed])
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    cancel = client.send(client.cancel(*freed))
+    await tb.drain()
+    checks.expect(outcome(tb, cancel) == "forward",
+                  f"cancel of order {freed[0]}/{freed[1]} gave {outcome(tb, cancel)}")
+    exchange.send(exchange.feedback(msg.CANCEL_ACK, book, kind=msg.KIND_CANCEL))
+    await tb.drain()
+    tb.log.info("order %d/%d in way 1/%d/1 cancelled and its cancel-ack sent", *freed, bucket)
+
+    # Send the target again, which takes the freed way
+    before = key_image(tb, backdoor)
+    second = client.send(client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1]))
+    await tb.drain()
+    forward = reply_to(tb, "m_exch", second)
+    checks.expect(forward is not None, f"target after the free gave {outcome(tb, second)}")
+    if forward is not None:
+        expected = msg.forward_bytes(second.encode(), stream_number(tb, "m_exch", forward))
+        checks.expect(forward.data == expected, f"forwarded target is {forward.data.hex()}, expected {expected.hex()}")
+    ways = changed_ways(before, key_image(tb, backdoor))
+    tb.log.info("target sent again: %s, key ways changed %s", outcome(tb, second), ways)
+    checks.expect(ways == [(1, bucket, 1)], f"target took key ways {ways}, expected the freed way 1/{bucket}/1")
+
+    await tb.read_state(config)
+    checks.finish(FaultPlan())

@@ -44,6 +44,7 @@ CASES = [
     ("order_tests", "replace_mismatch", "min", None),
     ("order_tests", "cancel_replace_race", "min", None),
     ("order_tests", "exchange_reject_new", "min", None),
+    ("order_tests", "full_bucket_reject", "min", None),
 ]
 
 

@@ -148,11 +148,13 @@ Other targets run outside CI:
   minutes of tests), `make mutants` (17 minutes) and `make formal` (11
   minutes of SymbiYosys, then 13 of eqy) side by side. It has not been
   timed on a two-core machine, where it will take several times as long.
-- A full-bucket reject (table full while free data slots remain) is not
-  tested at the top level. The specification does not give the hash of each
-  key bank or the rule that places a new key, and the model has no hash, so
-  a test cannot choose keys that fill one bucket. The ord unit test covers
-  it. The cases next to it are tested at the top level and pass:
+- A full-bucket reject (table full while free data slots remain) is tested
+  at the top level on the minimum build only. `full_bucket_reject` fills
+  every way of one key's four candidate buckets with 18 orders chosen with
+  the specification's hash, and passes: the key is refused with reason 0x1A
+  while other keys are still placed, and is accepted into the way that a
+  cancel and its cancel-ack free. The cases next to it are tested at the top
+  level and pass:
   `seq_error_generated_cancel` (an outbound sequence error read by a mass
   cancel's generated cancel), `seq_error_poisoned_session` (inbound and
   client sequence errors on frames whose session entry is uncorrectable)
