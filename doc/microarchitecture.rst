@@ -335,8 +335,10 @@ Payload buffer
 The payload buffer of ``ptr_egress`` holds eight slots of eight beats. It is
 kept in two copies, one for each output stream, and each copy is a
 ``ptr_regfile`` of 64 words of 64 bits, so it is one ``fakeregfile_64x64``
-macro. Every ``pay_*`` beat is written to word ``8 × slot + beat`` of both
-copies. A stream reads only its own copy, and because the read data is
+macro. Every ``pay_*`` beat is registered in ``ptr_egress`` and written one
+cycle later to word ``8 × slot + beat`` of both copies. The register keeps
+the macro's write port off the unit's input ports, whose hold budget is
+shorter than the macro's hold time. A stream reads only its own copy, and because the read data is
 registered, it addresses the beat that it will pass to its skid buffer in
 the next cycle. That beat is beat 0 of the next message when the stream
 loads one, the following beat when the skid buffer takes the current one,
@@ -345,7 +347,7 @@ the skid buffer in ``c23``, and the stream sends one beat per cycle while
 ``tready`` stays high.
 
 A stream does not read for a generated cancel, which has no payload. A slot
-is written only between its allocation and ``c8``, and read only after its
+is written only between its allocation and ``c9``, and read only after its
 outcome and before it is freed, so a read never meets a write of the same
 word.
 

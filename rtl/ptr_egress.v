@@ -82,6 +82,10 @@ module ptr_egress #(
   // Payload slots
   reg [`PTR_TYPE_W-1:0] slot_type_reg[0:`PTR_BUF_SLOTS-1];
   reg [`PTR_SEQ_W-1:0] slot_echo_reg[0:`PTR_BUF_SLOTS-1];
+  reg write_valid_reg;
+  reg [`PTR_BUF_W-1:0] write_buf_reg;
+  reg [`PTR_BEAT_W-1:0] write_beat_reg;
+  reg [`PTR_DATA_W-1:0] write_data_reg;
   reg [`PTR_BUF_SLOTS-1:0] busy_reg;
   reg [`PTR_BUF_SLOTS-1:0] busy_next;
   reg buf_free_reg;
@@ -91,6 +95,9 @@ module ptr_egress #(
 
   // Claims on the generated-cancel queue
   reg [3:0] gc_claimed_reg;
+  reg gc_pending_reg;
+  wire [3:0] gc_level_next;
+  wire [3:0] gc_claimed_next;
 
   // Outcome pipeline, c18 to c21
   reg c18_valid_reg;
@@ -191,7 +198,16 @@ module ptr_egress #(
   assign {gc_head_account, gc_head} = gc_entry;
   assign gc_head_session = gc_head[GC_W-1-:SESSION_W];
   assign gc_room = gc_ready ? (GC_SLOTS - {{(4 - $clog2(GC_DEPTH + 1)) {1'b0}}, gc_level}) : 4'd0;
-  assign gc_pending = {{(4 - $clog2(GC_DEPTH + 1)) {1'b0}}, gc_level} > gc_claimed_reg;
+
+  // Register the unclaimed-cancel flag from next state
+  // ptr_ingress turns gc_pending into gc_claim and buf_alloc in the same
+  // cycle, so a compare here would put logic in three units on one path. The
+  // flag is computed from the queue level and claims as they will be, so it
+  // reads exactly as the compare of the registered values did.
+  assign gc_level_next = {{(4 - $clog2(GC_DEPTH + 1)) {1'b0}}, gc_level} +
+      {3'd0, gc_push_valid && gc_ready} - {3'd0, gc_pop};
+  assign gc_claimed_next = gc_claimed_reg + {3'd0, gc_claim} - {3'd0, gc_pop};
+  assign gc_pending = gc_pending_reg;
 
   // Route forwards to the exchange, rejects to the client, cancels to both
   assign outcome_gen = out_kind == `PTR_OUT_GEN_CANCEL;
@@ -285,6 +301,24 @@ module ptr_egress #(
 
   assign {c21_gc_session, c21_gc_clord, c21_gc_instrument, c21_gc_side, c21_gc_scope} = c21_gc_reg;
 
+  // Register payload beats
+  // The beats come from ptr_ingress, and the macro's 50 ps hold time against
+  // a port only 30 ps after the clock took thousands of hold buffers. A local
+  // flop in front of the write port keeps both ends on this unit's own tree.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= pay_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_buf_reg  <= pay_buf;
+    write_beat_reg <= pay_beat;
+    write_data_reg <= pay_data;
+  end
+
   // Store payload beats, one copy for each stream
   genvar stream;
   generate
@@ -294,9 +328,9 @@ module ptr_egress #(
           .WIDTH(`PTR_DATA_W)
       ) u_regfile (
           .clk  (clk),
-          .we   (pay_valid),
-          .waddr({pay_buf, pay_beat}),
-          .wdata(pay_data),
+          .we   (write_valid_reg),
+          .waddr({write_buf_reg, write_beat_reg}),
+          .wdata(write_data_reg),
           .re   (read_valid[stream]),
           .raddr({read_buf[stream], read_beat[stream]}),
           .rdata(read_data[stream])
@@ -307,11 +341,11 @@ module ptr_egress #(
   // Keep the type and sequence number of each slot for its reject. Each
   // payload copy has one read port, and its stream owns it.
   always @(posedge clk) begin
-    if (pay_valid && (pay_beat == 3'd0)) begin
-      slot_type_reg[pay_buf] <= pay_data[`PTR_F_TYPE];
+    if (write_valid_reg && (write_beat_reg == 3'd0)) begin
+      slot_type_reg[write_buf_reg] <= write_data_reg[`PTR_F_TYPE];
     end
-    if (pay_valid && (pay_beat == 3'd1)) begin
-      slot_echo_reg[pay_buf] <= pay_data[`PTR_F_SEQ];
+    if (write_valid_reg && (write_beat_reg == 3'd1)) begin
+      slot_echo_reg[write_buf_reg] <= write_data_reg[`PTR_F_SEQ];
     end
   end
 
@@ -348,11 +382,13 @@ module ptr_egress #(
       buf_free_reg <= 1'b0;
       buf_free_slot_reg <= {`PTR_BUF_W{1'b0}};
       gc_claimed_reg <= 4'd0;
+      gc_pending_reg <= 1'b0;
     end else begin
       busy_reg <= busy_next;
       buf_free_reg <= !(&busy_next);
       buf_free_slot_reg <= free_slot_next;
-      gc_claimed_reg <= gc_claimed_reg + {3'd0, gc_claim} - {3'd0, gc_pop};
+      gc_claimed_reg <= gc_claimed_next;
+      gc_pending_reg <= gc_level_next > gc_claimed_next;
     end
   end
 

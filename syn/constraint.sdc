@@ -64,7 +64,7 @@ unit_budget {
   acc_* ses_* ins_* lim_valid active_bank fbs_*
   fld_* fmt_* slot_* pay_* buf_free buf_free_slot exch_backlog client_backlog
   op_* out_* gc_push_* mres_* mc_* inc_valid rel_valid
-  now phase age_timeout fb_rx fault fault_units gate_ready
+  now phase age_timeout fb_rx fault fault_units gate_ready gc_pending
   host_req_valid host_req_table host_req_op host_req_index host_req_key
   kq_session kq_account kq_global_kill kq_global_reject_new
 } $share_registered
@@ -81,7 +81,7 @@ unit_budget {
 # admission handshakes, queue heads read through a FIFO mux, host data and
 # responses gathered by ptr_ctl) split what the wire leaves evenly
 unit_budget {
-  commit_valid commit_accept buf_alloc gc_claim gc_pending gc_room
+  commit_valid commit_accept buf_alloc gc_claim gc_room
   host_req_data host_rsp_* init_done init_done_units
   inc_account inc_instrument inc_notional inc_quantity inc_side inc_ready
   rel_account rel_instrument rel_notional rel_quantity rel_side rel_ready

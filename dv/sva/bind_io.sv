@@ -57,6 +57,8 @@ bind ptr_top ptr_io_checker u_io_checker (
     .pay_buf(pay_buf),
     .pay_beat(pay_beat),
     .payload_read(u_egress.read_valid),
+    .payload_write(u_egress.write_valid_reg),
+    .payload_write_addr({u_egress.write_buf_reg, u_egress.write_beat_reg}),
     .exch_read_addr({u_egress.read_buf[0], u_egress.read_beat[0]}),
     .client_read_addr({u_egress.read_buf[1], u_egress.read_beat[1]}),
     .exch_backlog(exch_backlog),

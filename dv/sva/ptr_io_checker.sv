@@ -23,6 +23,8 @@ module ptr_io_checker #(
     input logic [    BUF_W-1:0] pay_buf,
     input logic [          2:0] pay_beat,
     input logic [          1:0] payload_read,
+    input logic                 payload_write,
+    input logic [    BUF_W+2:0] payload_write_addr,
     input logic [    BUF_W+2:0] exch_read_addr,
     input logic [    BUF_W+2:0] client_read_addr,
     input logic [          5:0] exch_backlog,
@@ -90,10 +92,10 @@ module ptr_io_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) payload_read[1] |-> buf_busy[client_read_addr[BUF_W+2:3]]);
 
   exch_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_read[0] && pay_valid |-> exch_read_addr != {pay_buf, pay_beat});
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[0] && payload_write |-> exch_read_addr != payload_write_addr);
 
   client_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_read[1] && pay_valid |-> client_read_addr != {pay_buf, pay_beat});
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read[1] && payload_write |-> client_read_addr != payload_write_addr);
 
   // Check the backlog bound that admission guarantees
   exch_backlog_bounded :
