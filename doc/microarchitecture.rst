@@ -361,6 +361,21 @@ cancel was in flight leads to an exchange reject that matches nothing; the
 cancel-ack's kind byte now tells the two apart. It leaves out sequence
 numbers, fills at a price other than the order's, and more than one key.
 
+The order key table is read ahead of its data op, because the lookup names
+the data slot. A lookup reads one bucket in every bank into one of five
+records: two for order slots, two for feedback matches and an auxiliary one
+for host commands and the walker. A record holds the decoded words of its
+buckets with their poison flags and takes every key write that lands on one
+of them, so its search results (hit and slot, a poisoned way that could hold
+the key, the least loaded bank and its free way, the way a clear names) are
+current whenever they are used. The search reads the held words with the
+write in progress, and in the cycle after the lookup with the words being
+loaded. No result is used in that cycle. At X2 the committing record passes
+its buckets and search results to one write-back stage shared by all five.
+It inserts, deletes or clears the way and marks for writing every bank it
+changed or that still holds a word the lookup corrected, and the banks
+are written in the following write cycle.
+
 Tables
 ------
 

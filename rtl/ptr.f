@@ -19,6 +19,7 @@ rtl/ptr_exp.v
 rtl/ptr_ord_hash.v
 rtl/ptr_ord_keys.v
 rtl/ptr_ord_record.v
+rtl/ptr_ord_key_write.v
 rtl/ptr_ord_check.v
 rtl/ptr_ord_update.v
 rtl/ptr_ord_free.v

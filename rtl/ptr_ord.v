@@ -94,6 +94,7 @@ module ptr_ord #(
   localparam WORD_W = `PTR_WORD_W;
   localparam ROW_WORDS = 32;
   localparam ROW_BITS = ROW_WORDS * WORD_W;
+  localparam ROW_WAYS = ROW_WORDS / 2;
   localparam ENTRY_BITS = 8 * WORD_W;
   localparam RECORDS = 5;
   localparam FAULT_SOURCES = 6;
@@ -151,9 +152,16 @@ module ptr_ord #(
   wire [RECORDS*BANKS-1:0] rec_load_single;
   wire [RECORDS*BANKS-1:0] rec_load_double;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket;
-  wire [RECORDS*BANKS-1:0] rec_update_en;
-  wire [RECORDS*ROW_BITS-1:0] rec_update_data;
-  wire [RECORDS*ROW_WORDS-1:0] rec_update_poison;
+  wire [RECORDS*ROW_BITS-1:0] rec_row_data;
+  wire [RECORDS*ROW_WORDS-1:0] rec_row_poison;
+  wire [RECORDS*BANKS-1:0] rec_row_dirty;
+  wire [RECORDS*SESSION_W-1:0] rec_key_session;
+  wire [RECORDS*`PTR_CLORD_W-1:0] rec_key_clord;
+  wire [RECORDS*ROW_WAYS-1:0] rec_match;
+  wire [RECORDS-1:0] rec_insert_found;
+  wire [RECORDS*4-1:0] rec_insert_index;
+  wire [RECORDS-1:0] rec_clear;
+  wire [RECORDS*4-1:0] rec_clear_way;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_alloc_bucket;
   wire [RECORDS*SESSION_W-1:0] rec_alloc_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_alloc_clord;
@@ -176,6 +184,10 @@ module ptr_ord #(
   reg [BANKS*BUCKET_W-1:0] key_write_bucket_reg;
   reg [ROW_BITS-1:0] key_write_data_reg;
   reg [ROW_WORDS-1:0] key_write_poison_reg;
+  wire key_commit;
+  wire [BANKS-1:0] key_update_en;
+  wire [ROW_BITS-1:0] key_update_data;
+  wire [ROW_WORDS-1:0] key_update_poison;
 
   // Pipeline connections
   wire issue_valid;
@@ -433,10 +445,6 @@ module ptr_ord #(
           .write_bucket(key_write_bucket_reg),
           .write_data(key_write_data_reg),
           .write_poison(key_write_poison_reg),
-          .commit(rec_commit[record]),
-          .commit_insert(commit_insert),
-          .commit_slot(supply_slot),
-          .commit_delete(commit_delete),
           .release_record(rec_release[record]),
           .busy(rec_busy[record]),
           .hit(rec_hit[record]),
@@ -450,9 +458,16 @@ module ptr_ord #(
           .way_slot(rec_way_slot[record*SLOT_W+:SLOT_W]),
           .way_lost(rec_way_lost[record]),
           .way_poison(rec_way_poison[record]),
-          .update_en(rec_update_en[record*BANKS+:BANKS]),
-          .update_data(rec_update_data[record*ROW_BITS+:ROW_BITS]),
-          .update_poison(rec_update_poison[record*ROW_WORDS+:ROW_WORDS])
+          .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
+          .row_poison(rec_row_poison[record*ROW_WORDS+:ROW_WORDS]),
+          .row_dirty(rec_row_dirty[record*BANKS+:BANKS]),
+          .key_session(rec_key_session[record*SESSION_W+:SESSION_W]),
+          .key_clord(rec_key_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
+          .match(rec_match[record*ROW_WAYS+:ROW_WAYS]),
+          .insert_found(rec_insert_found[record]),
+          .insert_index(rec_insert_index[record*4+:4]),
+          .clear(rec_clear[record]),
+          .clear_way(rec_clear_way[record*4+:4])
       );
     end
   endgenerate
@@ -481,22 +496,46 @@ module ptr_ord #(
       .read_double(key_read_double)
   );
 
+  // Build the committing record's bucket writes
+  assign key_commit = read_cycle && commit_record_valid && (commit_record <= REC_AUX);
+
+  ptr_ord_key_write #(
+      .SESSION_W(SESSION_W),
+      .SLOT_W(SLOT_W)
+  ) u_key_write (
+      .commit(key_commit),
+      .commit_insert(commit_insert),
+      .commit_slot(supply_slot),
+      .commit_delete(commit_delete),
+      .row_data(rec_row_data[commit_record*ROW_BITS+:ROW_BITS]),
+      .row_poison(rec_row_poison[commit_record*ROW_WORDS+:ROW_WORDS]),
+      .row_dirty(rec_row_dirty[commit_record*BANKS+:BANKS]),
+      .key_session(rec_key_session[commit_record*SESSION_W+:SESSION_W]),
+      .key_clord(rec_key_clord[commit_record*`PTR_CLORD_W+:`PTR_CLORD_W]),
+      .match(rec_match[commit_record*ROW_WAYS+:ROW_WAYS]),
+      .insert_found(rec_insert_found[commit_record]),
+      .insert_index(rec_insert_index[commit_record*4+:4]),
+      .clear(rec_clear[commit_record]),
+      .clear_way(rec_clear_way[commit_record*4+:4]),
+      .update_en(key_update_en),
+      .update_data(key_update_data),
+      .update_poison(key_update_poison)
+  );
+
   // Write the committed buckets in the following write cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       key_write_en_reg <= {BANKS{1'b0}};
-    end else if (read_cycle && commit_record_valid && (commit_record <= REC_AUX)) begin
-      key_write_en_reg <= rec_update_en[commit_record*BANKS+:BANKS];
     end else begin
-      key_write_en_reg <= {BANKS{1'b0}};
+      key_write_en_reg <= key_update_en;
     end
   end
 
   always @(posedge clk) begin
-    if (read_cycle && commit_record_valid && (commit_record <= REC_AUX)) begin
+    if (key_commit) begin
       key_write_bucket_reg <= rec_bucket[commit_record*BANKS*BUCKET_W+:BANKS*BUCKET_W];
-      key_write_data_reg   <= rec_update_data[commit_record*ROW_BITS+:ROW_BITS];
-      key_write_poison_reg <= rec_update_poison[commit_record*ROW_WORDS+:ROW_WORDS];
+      key_write_data_reg   <= key_update_data;
+      key_write_poison_reg <= key_update_poison;
     end
   end
 

@@ -34,6 +34,7 @@ module ptr_ord_faults #(
   reg chosen;
 
   integer offset;
+  integer pick;
 
   // Queue each source on its own
   genvar source;
@@ -63,21 +64,29 @@ module ptr_ord_faults #(
     end
   endgenerate
 
-  // Send one event per cycle, taking the sources in turn
+  // Grant the first waiting source at or after the turn
   always @(*) begin
     queue_pop = {SOURCES{1'b0}};
-    fault_next = {FAULT_W{1'b0}};
-    turn_next = turn_reg;
     chosen = 1'b0;
     candidate = turn_reg;
     for (offset = 0; offset < SOURCES; offset = offset + 1) begin
       if (!chosen && queue_valid[candidate]) begin
         chosen = 1'b1;
         queue_pop[candidate] = 1'b1;
-        fault_next = queue_data[candidate*FAULT_W+:FAULT_W];
-        turn_next = (candidate == LAST_SOURCE) ? {SOURCE_W{1'b0}} : candidate + 1'b1;
       end
       candidate = (candidate == LAST_SOURCE) ? {SOURCE_W{1'b0}} : candidate + 1'b1;
+    end
+  end
+
+  // Send the granted event and pass the turn to the source after it
+  always @(*) begin
+    fault_next = {FAULT_W{1'b0}};
+    turn_next = turn_reg;
+    for (pick = 0; pick < SOURCES; pick = pick + 1) begin
+      if (queue_pop[pick]) begin
+        fault_next = fault_next | queue_data[pick*FAULT_W+:FAULT_W];
+        turn_next = (pick == SOURCES - 1) ? {SOURCE_W{1'b0}} : pick[SOURCE_W-1:0] + 1'b1;
+      end
     end
   end
 

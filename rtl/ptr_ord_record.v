@@ -28,11 +28,7 @@ module ptr_ord_record #(
     input wire [4*BUCKET_W-1:0] write_bucket,
     input wire [ROW_BITS-1:0] write_data,
     input wire [ROW_WORDS-1:0] write_poison,
-    // Commit of the owning op, X2
-    input wire commit,
-    input wire commit_insert,
-    input wire [SLOT_W-1:0] commit_slot,
-    input wire commit_delete,
+    // End of the owning op
     input wire release_record,
     // State and search results
     output wire busy,
@@ -48,10 +44,17 @@ module ptr_ord_record #(
     output wire [SLOT_W-1:0] way_slot,
     output wire way_lost,
     output wire way_poison,
-    // Bucket writes proposed at commit
-    output wire [3:0] update_en,
-    output wire [ROW_BITS-1:0] update_data,
-    output wire [ROW_WORDS-1:0] update_poison
+    // Held buckets and what a commit would change in them
+    output wire [ROW_BITS-1:0] row_data,
+    output wire [ROW_WORDS-1:0] row_poison,
+    output wire [3:0] row_dirty,
+    output wire [SESSION_W-1:0] key_session,
+    output wire [`PTR_CLORD_W-1:0] key_clord,
+    output wire [15:0] match,
+    output wire insert_found,
+    output wire [3:0] insert_index,
+    output wire clear,
+    output wire [3:0] clear_way
 );
 
   localparam BANKS = 4;
@@ -67,6 +70,14 @@ module ptr_ord_record #(
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
+  // Only the key, slot, session and valid bits of a way are ever read. The
+  // record keeps just those, so every word goes back with the other bits
+  // zero, including a poisoned word whose raw bits were not.
+  localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
+  localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
+  localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
+  localparam [ROW_BITS-1:0] ROW_FIELDS = {ROW_WAYS{WORD1_FIELDS, {WORD_W{1'b1}}}};
+
   reg busy_reg;
   reg load_reg;
   reg [4*BUCKET_W-1:0] bucket_reg;
@@ -79,7 +90,8 @@ module ptr_ord_record #(
   reg [3:0] way_reg;
 
   reg [BANKS-1:0] snoop;
-  reg [ROW_BITS-1:0] view_data;
+  reg [ROW_BITS-1:0] next_data;
+  wire [ROW_BITS-1:0] view_data;
   reg [ROW_WORDS-1:0] view_poison;
 
   reg hit_value;
@@ -90,25 +102,17 @@ module ptr_ord_record #(
   reg [2:0] bank_load[0:BANKS-1];
   reg [1:0] insert_bank;
   reg [1:0] insert_way;
-  reg insert_found;
+  reg insert_found_value;
   reg [2:0] least_load;
   reg full_value;
 
-  reg [BANKS-1:0] modified;
-  reg [ROW_BITS-1:0] update_data_value;
-  reg [ROW_WORDS-1:0] update_poison_value;
-
   integer snoop_bank;
   integer state_bank;
-  integer hold_bank;
   integer view_bank;
   integer search_way;
   integer load_bank;
   integer load_way;
   integer free_way;
-  integer update_bank;
-  integer update_way;
-  reg [3:0] insert_index;
 
   reg [WORD_W-1:0] word0;
   reg [WORD_W-1:0] word1;
@@ -125,7 +129,7 @@ module ptr_ord_record #(
     end
   end
 
-  // Track lookup, load, snooped writes and commit
+  // Track lookup, load and snooped writes
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg  <= 1'b0;
@@ -154,6 +158,29 @@ module ptr_ord_record #(
     end
   end
 
+  // Take a snooped write, else the loaded buckets, else the held ones. The
+  // view shows the load in its own cycle, which no consumer samples, so the
+  // held contents need no multiplexer of their own.
+  always @(*) begin
+    for (view_bank = 0; view_bank < BANKS; view_bank = view_bank + 1) begin
+      if (snoop[view_bank]) begin
+        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = write_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
+        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
+            write_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end else if (load_reg) begin
+        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = read_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
+        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
+            read_double[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end else begin
+        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = data_reg[view_bank*BUCKET_BITS+:BUCKET_BITS];
+        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
+            poison_reg[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+      end
+    end
+  end
+
+  assign view_data = next_data & ROW_FIELDS;
+
   // Hold the key, the buckets and their current contents
   always @(posedge clk) begin
     if (alloc) begin
@@ -162,30 +189,8 @@ module ptr_ord_record #(
       clord_reg   <= alloc_clord;
       way_reg     <= alloc_way;
     end
-    for (hold_bank = 0; hold_bank < BANKS; hold_bank = hold_bank + 1) begin
-      if (snoop[hold_bank]) begin
-        data_reg[hold_bank*BUCKET_BITS+:BUCKET_BITS] <= write_data[hold_bank*BUCKET_BITS+:BUCKET_BITS];
-        poison_reg[hold_bank*BUCKET_WORDS+:BUCKET_WORDS] <= write_poison[hold_bank*BUCKET_WORDS+:BUCKET_WORDS];
-      end else if (load_reg) begin
-        data_reg[hold_bank*BUCKET_BITS+:BUCKET_BITS] <= read_data[hold_bank*BUCKET_BITS+:BUCKET_BITS];
-        poison_reg[hold_bank*BUCKET_WORDS+:BUCKET_WORDS] <= read_double[hold_bank*BUCKET_WORDS+:BUCKET_WORDS];
-      end
-    end
-  end
-
-  // Overlay the write in progress
-  always @(*) begin
-    for (view_bank = 0; view_bank < BANKS; view_bank = view_bank + 1) begin
-      if (snoop[view_bank]) begin
-        view_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = write_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
-        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
-            write_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
-      end else begin
-        view_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = data_reg[view_bank*BUCKET_BITS+:BUCKET_BITS];
-        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
-            poison_reg[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
-      end
-    end
+    data_reg   <= view_data;
+    poison_reg <= view_poison;
   end
 
   // Search every way for the key and count the used ways
@@ -217,11 +222,11 @@ module ptr_ord_record #(
 
   // Pick the least loaded bank and its first free way
   always @(*) begin
-    full_value   = 1'b1;
-    insert_found = 1'b0;
-    insert_bank  = 2'd0;
-    insert_way   = 2'd0;
-    least_load   = 3'd4;
+    full_value = 1'b1;
+    insert_found_value = 1'b0;
+    insert_bank = 2'd0;
+    insert_way = 2'd0;
+    least_load = 3'd4;
     for (load_bank = 0; load_bank < BANKS; load_bank = load_bank + 1) begin
       bank_load[load_bank] = 3'd0;
       for (load_way = 0; load_way < WAYS; load_way = load_way + 1) begin
@@ -235,43 +240,8 @@ module ptr_ord_record #(
     end
     for (free_way = WAYS - 1; free_way >= 0; free_way = free_way - 1) begin
       if (!way_used[{insert_bank, free_way[1:0]}]) begin
-        insert_way   = free_way[1:0];
-        insert_found = 1'b1;
-      end
-    end
-  end
-
-  // Build the buckets to write back
-  always @(*) begin
-    update_data_value = view_data;
-    update_poison_value = view_poison;
-    modified = {BANKS{1'b0}};
-    insert_index = {insert_bank, insert_way};
-
-    if (commit_insert && insert_found) begin
-      update_data_value[insert_index*WAY_BITS+:WORD_W] = clord_reg;
-      update_data_value[insert_index*WAY_BITS+WORD_W+:WORD_W] = {WORD_W{1'b0}};
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SLOT_LSB+:SLOT_W] = commit_slot;
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SESSION_LSB+:SESSION_W] = session_reg;
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_VALID_BIT] = 1'b1;
-      update_poison_value[2*insert_index+:2] = 2'b00;
-      modified[insert_bank] = 1'b1;
-    end
-
-    // A clear empties its way whatever it holds
-    if (clear_reg) begin
-      update_data_value[way_reg*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
-      update_poison_value[2*way_reg+:2] = 2'b00;
-      modified[way_reg[3:2]] = 1'b1;
-    end
-
-    for (update_bank = 0; update_bank < BANKS; update_bank = update_bank + 1) begin
-      for (update_way = 0; update_way < WAYS; update_way = update_way + 1) begin
-        if (commit_delete && way_match[update_bank*WAYS+update_way]) begin
-          update_data_value[(update_bank*WAYS+update_way)*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
-          update_poison_value[2*(update_bank*WAYS+update_way)+:2] = 2'b00;
-          modified[update_bank] = 1'b1;
-        end
+        insert_way = free_way[1:0];
+        insert_found_value = 1'b1;
       end
     end
   end
@@ -297,11 +267,19 @@ module ptr_ord_record #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_load
       assign load_single[bank] = load_reg && !snoop[bank] && |read_single[bank*BUCKET_WORDS+:BUCKET_WORDS];
       assign load_double[bank] = load_reg && !snoop[bank] && |read_double[bank*BUCKET_WORDS+:BUCKET_WORDS];
-      assign update_en[bank] = commit && (modified[bank] || dirty_reg[bank]);
     end
   endgenerate
 
-  assign update_data   = update_data_value;
-  assign update_poison = update_poison_value;
+  // Hand the buckets and the planned change to the shared write-back
+  assign row_data = view_data;
+  assign row_poison = view_poison;
+  assign row_dirty = dirty_reg;
+  assign key_session = session_reg;
+  assign key_clord = clord_reg;
+  assign match = way_match;
+  assign insert_found = insert_found_value;
+  assign insert_index = {insert_bank, insert_way};
+  assign clear = clear_reg;
+  assign clear_way = way_reg;
 
 endmodule

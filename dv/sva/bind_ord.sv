@@ -21,6 +21,7 @@ bind ptr_ord ptr_ord_checker #(
     .track_issue_cycle(track_issue_cycle),
     .rec_alloc(rec_alloc),
     .rec_busy(rec_busy),
+    .rec_commit(rec_commit),
     .key_write_en(key_write_en_reg),
     .match_valid(match_valid),
     .match_ready(match_ready),
@@ -41,27 +42,23 @@ bind ptr_ord ptr_ord_checker #(
     .check_executed(u_pipe.merged[5*`PTR_WORD_W+:`PTR_WORD_W])
 );
 
-bind ptr_ord_record ptr_ord_record_checker #(
-    .SESSION_W(SESSION_W),
-    .SLOT_W(SLOT_W),
-    .ROW_BITS(ROW_BITS),
+bind ptr_ord ptr_ord_key_write_checker #(
+    .ROW_BITS (ROW_BITS),
     .ROW_WORDS(ROW_WORDS)
-) u_ptr_ord_record_checker (
+) u_ptr_ord_key_write_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .alloc(alloc),
-    .busy(busy_reg),
-    .commit(commit),
+    .commit(key_commit),
     .commit_insert(commit_insert),
     .commit_delete(commit_delete),
-    .clear(clear_reg),
-    .clear_way(way_reg),
-    .insert_found(insert_found),
-    .way_match(way_match),
-    .view_data(view_data),
-    .view_poison(view_poison),
-    .update_data(update_data_value),
-    .update_poison(update_poison_value)
+    .clear(u_key_write.clear),
+    .clear_way(u_key_write.clear_way),
+    .insert_found(u_key_write.insert_found),
+    .way_match(u_key_write.match),
+    .view_data(u_key_write.row_data),
+    .view_poison(u_key_write.row_poison),
+    .update_data(key_update_data),
+    .update_poison(key_update_poison)
 );
 
 bind ptr_ord_free ptr_free_props #(

@@ -21,6 +21,7 @@ module ptr_ord_checker #(
     // Key table port
     input logic [RECORDS-1:0] rec_alloc,
     input logic [RECORDS-1:0] rec_busy,
+    input logic [RECORDS-1:0] rec_commit,
     input logic [3:0] key_write_en,
     // Feedback match handshake
     input logic match_valid,
@@ -94,6 +95,9 @@ module ptr_ord_checker #(
   lookup_into_free_record :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_alloc & rec_busy) == '0);
 
+  commit_on_busy_record :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_commit & ~rec_busy) == '0);
+
   key_write_in_write_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) key_write_en != 4'b0000 |-> phase);
 
@@ -145,17 +149,13 @@ module ptr_ord_checker #(
 
 endmodule
 
-// Key uniqueness and eviction checker of each lookup record
-module ptr_ord_record_checker #(
-    parameter int SESSION_W = 10,
-    parameter int SLOT_W = 15,
+// Key uniqueness and eviction checker of the key write-back
+module ptr_ord_key_write_checker #(
     parameter int ROW_BITS = 1024,
     parameter int ROW_WORDS = 32
 ) (
     input logic clk,
     input logic rst_n,
-    input logic alloc,
-    input logic busy,
     input logic commit,
     input logic commit_insert,
     input logic commit_delete,
@@ -186,12 +186,6 @@ module ptr_ord_record_checker #(
           (update_poison[2*way+:2] == view_poison[2*way+:2]);
     end
   end
-
-  record_allocated_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy);
-
-  commit_on_busy_record :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> busy);
 
   // An insert needs a free way and a key not already present
   key_never_present_twice :

@@ -17,6 +17,7 @@ SOURCES = [
     RTL / "ptr_ord_hash.v",
     RTL / "ptr_ord_keys.v",
     RTL / "ptr_ord_record.v",
+    RTL / "ptr_ord_key_write.v",
     RTL / "ptr_ord_check.v",
     RTL / "ptr_ord_update.v",
     RTL / "ptr_ord_report.v",
