@@ -185,6 +185,17 @@ module ptr_ord #(
   reg [ROW_BITS-1:0] key_write_data_reg;
   reg [ROW_WORDS-1:0] key_write_poison_reg;
   wire key_commit;
+  reg [ROW_BITS-1:0] commit_row_data;
+  reg [ROW_WORDS-1:0] commit_row_poison;
+  reg [BANKS-1:0] commit_row_dirty;
+  reg [SESSION_W-1:0] commit_key_session;
+  reg [`PTR_CLORD_W-1:0] commit_key_clord;
+  reg [ROW_WAYS-1:0] commit_match;
+  reg commit_insert_found;
+  reg [3:0] commit_insert_index;
+  reg commit_clear;
+  reg [3:0] commit_clear_way;
+  integer select_record;
   wire [BANKS-1:0] key_update_en;
   wire [ROW_BITS-1:0] key_update_data;
   wire [ROW_WORDS-1:0] key_update_poison;
@@ -496,7 +507,35 @@ module ptr_ord #(
       .read_double(key_read_double)
   );
 
-  // Build the committing record's bucket writes
+  // Select the committing record's buckets and search results
+  always @(*) begin
+    commit_row_data = {ROW_BITS{1'b0}};
+    commit_row_poison = {ROW_WORDS{1'b0}};
+    commit_row_dirty = {BANKS{1'b0}};
+    commit_key_session = {SESSION_W{1'b0}};
+    commit_key_clord = {`PTR_CLORD_W{1'b0}};
+    commit_match = {ROW_WAYS{1'b0}};
+    commit_insert_found = 1'b0;
+    commit_insert_index = 4'd0;
+    commit_clear = 1'b0;
+    commit_clear_way = 4'd0;
+    for (select_record = 0; select_record < RECORDS; select_record = select_record + 1) begin
+      if (rec_commit[select_record]) begin
+        commit_row_data = commit_row_data | rec_row_data[select_record*ROW_BITS+:ROW_BITS];
+        commit_row_poison = commit_row_poison | rec_row_poison[select_record*ROW_WORDS+:ROW_WORDS];
+        commit_row_dirty = commit_row_dirty | rec_row_dirty[select_record*BANKS+:BANKS];
+        commit_key_session = commit_key_session | rec_key_session[select_record*SESSION_W+:SESSION_W];
+        commit_key_clord = commit_key_clord | rec_key_clord[select_record*`PTR_CLORD_W+:`PTR_CLORD_W];
+        commit_match = commit_match | rec_match[select_record*ROW_WAYS+:ROW_WAYS];
+        commit_insert_found = commit_insert_found | rec_insert_found[select_record];
+        commit_insert_index = commit_insert_index | rec_insert_index[select_record*4+:4];
+        commit_clear = commit_clear | rec_clear[select_record];
+        commit_clear_way = commit_clear_way | rec_clear_way[select_record*4+:4];
+      end
+    end
+  end
+
+  // Build its bucket writes
   assign key_commit = read_cycle && commit_record_valid && (commit_record <= REC_AUX);
 
   ptr_ord_key_write #(
@@ -507,16 +546,16 @@ module ptr_ord #(
       .commit_insert(commit_insert),
       .commit_slot(supply_slot),
       .commit_delete(commit_delete),
-      .row_data(rec_row_data[commit_record*ROW_BITS+:ROW_BITS]),
-      .row_poison(rec_row_poison[commit_record*ROW_WORDS+:ROW_WORDS]),
-      .row_dirty(rec_row_dirty[commit_record*BANKS+:BANKS]),
-      .key_session(rec_key_session[commit_record*SESSION_W+:SESSION_W]),
-      .key_clord(rec_key_clord[commit_record*`PTR_CLORD_W+:`PTR_CLORD_W]),
-      .match(rec_match[commit_record*ROW_WAYS+:ROW_WAYS]),
-      .insert_found(rec_insert_found[commit_record]),
-      .insert_index(rec_insert_index[commit_record*4+:4]),
-      .clear(rec_clear[commit_record]),
-      .clear_way(rec_clear_way[commit_record*4+:4]),
+      .row_data(commit_row_data),
+      .row_poison(commit_row_poison),
+      .row_dirty(commit_row_dirty),
+      .key_session(commit_key_session),
+      .key_clord(commit_key_clord),
+      .match(commit_match),
+      .insert_found(commit_insert_found),
+      .insert_index(commit_insert_index),
+      .clear(commit_clear),
+      .clear_way(commit_clear_way),
       .update_en(key_update_en),
       .update_data(key_update_data),
       .update_poison(key_update_poison)
