@@ -1,6 +1,7 @@
 # ptr_exp_exposure with two accounts. An order op may take the first read
 # cycle of every eight, and increases, releases, scrubs and host reads and
-# writes take any read cycle. Snapshot, restore and ECC errors are not run.
+# writes take any read cycle. The host data is held while a host write is in
+# the pipeline. Snapshot, restore and ECC errors are not run.
 # The harness lemmas tie the SRAM and the pipeline registers to the checker,
 # so that induction at depth 4 closes.
 

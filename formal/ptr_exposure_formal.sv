@@ -62,6 +62,16 @@ module ptr_exposure_formal #(
   // Issue orders of the three kinds only
   always_comb assume (order_kind != `PTR_OPK_NONE);
 
+  // Hold the host data while a host write is in the pipeline, as ptr_exp
+  // holds its request until the response
+  for (genvar stage = 1; stage <= 4; stage++) begin : g_hold
+    always_comb begin
+      if (u_props.valid[stage] && u_props.host_write[stage]) begin
+        assume (host_data == u_props.host_data[stage]);
+      end
+    end
+  end
+
   // Commit every order op at X2 with a free decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,8 +203,7 @@ module ptr_exposure_formal #(
       u_exposure.re_side_reg == u_props.side[2] &&
       u_exposure.re_amount_reg == u_props.amount[2] &&
       (u_exposure.re_host_reg && u_exposure.re_host_op_reg == `PTR_HOP_WRITE) == u_props.host_write[2] &&
-      !(u_exposure.re_host_reg && u_exposure.re_host_op_reg == `PTR_HOP_RESTORE) &&
-      u_exposure.re_host_data_reg == u_props.host_data[2];
+      !(u_exposure.re_host_reg && u_exposure.re_host_op_reg == `PTR_HOP_RESTORE);
 
   for (genvar stage = 3; stage <= 4; stage++) begin : g_stage
     assign x_matches[stage] = u_exposure.x_account_reg == u_props.account[stage] &&
@@ -205,8 +214,7 @@ module ptr_exposure_formal #(
         u_exposure.x_delta_reg == (u_props.releases[stage] ? -{3'b000, u_props.amount[stage]} :
         {3'b000, u_props.amount[stage]}) &&
         (u_exposure.x_host_reg && u_exposure.x_host_op_reg == `PTR_HOP_WRITE) == u_props.host_write[stage] &&
-        !(u_exposure.x_host_reg && u_exposure.x_host_op_reg == `PTR_HOP_RESTORE) &&
-        u_exposure.x_host_data_reg == u_props.host_data[stage];
+        !(u_exposure.x_host_reg && u_exposure.x_host_op_reg == `PTR_HOP_RESTORE);
   end
 
   always_ff @(posedge clk) begin

@@ -21,6 +21,7 @@ module ptr_exp_exposure #(
     input wire issue_side,
     input wire [`PTR_NOTIONAL_W-1:0] issue_amount,
     input wire [`PTR_NOTIONAL_W-1:0] issue_credit_thr,
+    // Host data, held from the request until the response
     input wire [`PTR_HOST_DATA_W-1:0] issue_host_data,
     // Order commit at X2
     input wire commit_valid,
@@ -101,7 +102,6 @@ module ptr_exp_exposure #(
   reg re_side_reg;
   reg [FIELD_W-1:0] re_amount_reg;
   reg [FIELD_W-1:0] re_thr_reg;
-  reg [ENTRY_W-1:0] re_host_data_reg;
 
   // Decoded SRAM entry
   reg [ENTRY_W-1:0] d_value_reg;
@@ -123,7 +123,6 @@ module ptr_exp_exposure #(
   reg x_side_reg;
   reg [ACC_W-1:0] x_delta_reg;
   reg [FIELD_W-1:0] x_thr_reg;
-  reg [ENTRY_W-1:0] x_host_data_reg;
   reg [ENTRY_W-1:0] x_value_reg;
   reg x_poison_reg;
 
@@ -148,7 +147,6 @@ module ptr_exp_exposure #(
   reg [SESSION_W-1:0] scrub_index_reg;
   reg host_rsp_valid_reg;
   reg [`PTR_HST_W-1:0] host_rsp_status_reg;
-  reg [ENTRY_W-1:0] host_rsp_data_reg;
   reg [`PTR_FAULT_W-1:0] fault_ecc_reg;
 
   wire [SESSION_W-1:0] issue_entry;
@@ -156,6 +154,8 @@ module ptr_exp_exposure #(
   wire ram_we;
   wire [SESSION_W-1:0] ram_addr;
   wire [RAM_W-1:0] ram_wdata;
+  wire [ENTRY_W-1:0] write_value;
+  wire write_poison;
   wire [RAM_W-1:0] ram_rdata;
 
   wire [ENTRY_W-1:0] read_value;
@@ -205,6 +205,12 @@ module ptr_exp_exposure #(
       .rdata(ram_rdata)
   );
 
+  // Clear the write data during the sweep
+  // Zero data encodes as the zero code word, so the gate sits before the
+  // encoders, where the words are narrower.
+  assign write_value = init_done_reg ? w_value_reg : {ENTRY_W{1'b0}};
+  assign write_poison = init_done_reg && w_poison_reg;
+
   // Encode the write-back entry
   genvar word;
   generate
@@ -213,20 +219,18 @@ module ptr_exp_exposure #(
       wire [CHECK_W-1:0] mark;
 
       ptr_secded_enc u_enc (
-          .data(w_value_reg[word*`PTR_WORD_W+:`PTR_WORD_W]),
+          .data(write_value[word*`PTR_WORD_W+:`PTR_WORD_W]),
           .code(code)
       );
 
       if (word == 0) begin : g_mark
-        assign mark = w_poison_reg ? POISON_SYNDROME : {CHECK_W{1'b0}};
+        assign mark = write_poison ? POISON_SYNDROME : {CHECK_W{1'b0}};
       end else begin : g_plain
         assign mark = {CHECK_W{1'b0}};
       end
 
-      // The sweep writes all-zero words, which are valid zero code words.
       assign ram_wdata[word*`PTR_CODE_W+:`PTR_CODE_W] =
-          init_done_reg ? {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]} :
-                          {`PTR_CODE_W{1'b0}};
+          {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]};
     end
   endgenerate
 
@@ -287,20 +291,25 @@ module ptr_exp_exposure #(
       re_side_reg <= issue_side;
       re_amount_reg <= issue_amount;
       re_thr_reg <= issue_credit_thr;
-      re_host_data_reg <= issue_host_data;
     end
   end
 
-  // Register the decoded entry and the forwarding matches
+  // Register the decoded entry in every cycle
+  // Only an op in its merge cycle reads it, and the RAM output of any other
+  // cycle is never used, so it needs no enable.
+  always @(posedge clk) begin
+    d_value_reg <= read_value;
+    d_poison_reg <= read_marked || read_new_double;
+    d_single_reg <= |read_single;
+    d_single_words_reg <= read_single;
+    d_double_reg <= read_new_double;
+  end
+
+  // Register the forwarding matches
   // At this point the op two slots older is at X1 and the op four slots
   // older has just written, so both still hold their entries.
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      d_value_reg <= read_value;
-      d_poison_reg <= read_marked || read_new_double;
-      d_single_reg <= |read_single;
-      d_single_words_reg <= read_single;
-      d_double_reg <= read_new_double;
       forward_x2_reg <= s3_valid_reg && (x_account_reg == re_account_reg);
       forward_write_reg <= s5_valid_reg && (w_account_reg == re_account_reg);
     end
@@ -324,7 +333,6 @@ module ptr_exp_exposure #(
       x_side_reg <= re_side_reg;
       x_delta_reg <= merged_delta;
       x_thr_reg <= re_thr_reg;
-      x_host_data_reg <= re_host_data_reg;
       x_value_reg <= merged_value;
       x_poison_reg <= merged_poison;
     end
@@ -395,7 +403,10 @@ module ptr_exp_exposure #(
 
   // Add the delta to every field
   // Each field has its own saturating adder so that a write or a restore
-  // can replace all four in the same slot.
+  // can replace all four in the same slot. A write or restore takes its data
+  // straight from the held request. Only one host op is outstanding at a
+  // time, so the data cannot change before the response, and the pipeline
+  // keeps no copy of it.
   genvar field;
   generate
     for (field = 0; field < FIELDS; field = field + 1) begin : g_field
@@ -403,7 +414,7 @@ module ptr_exp_exposure #(
       wire [  ACC_W-1:0] addend;
       wire [  SUM_W-1:0] sum;
 
-      assign base = x_replace ? x_host_data_reg[field*FIELD_W+:FIELD_W] : x_value_reg[field*FIELD_W+:FIELD_W];
+      assign base = x_replace ? issue_host_data[field*FIELD_W+:FIELD_W] : x_value_reg[field*FIELD_W+:FIELD_W];
       localparam [FIELD_SEL_W-1:0] FIELD_INDEX = field;
 
       assign addend = x_host_restore ? tracker_acc_reg[field*ACC_W+:ACC_W] :
@@ -420,12 +431,12 @@ module ptr_exp_exposure #(
   );
   assign restore_ok = tracker_active_reg && (tracker_account_reg == x_account_reg);
 
+  // Register the X1 results in every cycle
+  // Only the op at X2 reads them, so they need no enable.
   always @(posedge clk) begin
-    if (s3_valid_reg) begin
-      n_value_reg <= new_value;
-      n_tracker_sum_reg <= tracker_sum;
-      n_restore_ok_reg <= restore_ok;
-    end
+    n_value_reg <= new_value;
+    n_tracker_sum_reg <= tracker_sum;
+    n_restore_ok_reg <= restore_ok;
   end
 
   // Commit at X2
@@ -474,22 +485,24 @@ module ptr_exp_exposure #(
     end
   end
 
+  // Load the status in every cycle
+  // The outputs are forced to zero outside the cycle after a host op's X2.
   always @(posedge clk) begin
-    if (s4_valid_reg && x_host_reg) begin
-      host_rsp_data_reg <= x_replace ? result_value : x_value_reg;
-      if (x_host_restore && !n_restore_ok_reg) begin
-        host_rsp_status_reg <= `PTR_HST_REFUSED;
-      end else if (x_poison_reg && !x_replace) begin
-        host_rsp_status_reg <= `PTR_HST_ECC;
-      end else begin
-        host_rsp_status_reg <= `PTR_HST_OK;
-      end
+    if (x_host_restore && !n_restore_ok_reg) begin
+      host_rsp_status_reg <= `PTR_HST_REFUSED;
+    end else if (x_poison_reg && !x_replace) begin
+      host_rsp_status_reg <= `PTR_HST_ECC;
+    end else begin
+      host_rsp_status_reg <= `PTR_HST_OK;
     end
   end
 
+  // Return the entry from the write-back register
+  // A read or snapshot never applies, so the result written back is the
+  // entry as read, and for a write or restore it is the entry written.
   assign host_rsp_valid  = host_rsp_valid_reg;
   assign host_rsp_status = host_rsp_valid_reg ? host_rsp_status_reg : {`PTR_HST_W{1'b0}};
-  assign host_rsp_data   = host_rsp_valid_reg ? host_rsp_data_reg : {ENTRY_W{1'b0}};
+  assign host_rsp_data   = host_rsp_valid_reg ? w_value_reg : {ENTRY_W{1'b0}};
 
   // Sweep every entry after reset, then walk them for scrub
   always @(posedge clk) begin

@@ -24,6 +24,7 @@ module ptr_exp_position #(
     input wire issue_side,
     input wire [`PTR_BIG_W-1:0] issue_amount,
     input wire [`PTR_BIG_W-1:0] issue_position_thr,
+    // Host data, held from the request until the response
     input wire [3*`PTR_BIG_W-1:0] issue_host_data,
     // Order commit at X2
     input wire commit_valid,
@@ -183,7 +184,6 @@ module ptr_exp_position #(
   reg re_side_reg;
   reg [FIELD_W-1:0] re_amount_reg;
   reg [FIELD_W-1:0] re_thr_reg;
-  reg [FIELDS_W-1:0] re_host_data_reg;
   reg [BANKS*SET_W-1:0] re_set_reg;
 
   // Decoded SRAM sets of both banks
@@ -206,7 +206,6 @@ module ptr_exp_position #(
   reg x_side_reg;
   reg [ACC_W-1:0] x_delta_reg;
   reg [FIELD_W-1:0] x_thr_reg;
-  reg [FIELDS_W-1:0] x_host_data_reg;
   reg [BANKS*SET_W-1:0] x_set_reg;
   reg [BANKS*BANK_W-1:0] x_ways_reg;
   reg [ALL_WAYS-1:0] x_target_way_reg;
@@ -247,6 +246,7 @@ module ptr_exp_position #(
   wire ram_we;
   wire [BANKS*RAM_W-1:0] ram_rdata;
   wire [BANKS*RAM_W-1:0] ram_wdata;
+  wire [BANKS*BANK_W-1:0] write_ways;
 
   wire [BANKS*BANK_W-1:0] read_ways;
   wire [ALL_WAYS-1:0] read_single;
@@ -357,6 +357,11 @@ module ptr_exp_position #(
     end
   endgenerate
 
+  // Clear the write data during the sweep
+  // Zero data encodes as the zero code word, so the gate sits before the
+  // encoders, where the words are narrower.
+  assign write_ways = init_done_reg ? w_ways_reg : {(BANKS * BANK_W) {1'b0}};
+
   // Encode and decode every way
   generate
     for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_way
@@ -377,20 +382,18 @@ module ptr_exp_position #(
         wire [CHECK_W-1:0] mark;
 
         ptr_secded_enc u_enc (
-            .data(w_ways_reg[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
+            .data(write_ways[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
             .code(code)
         );
 
         if (word == 0) begin : g_mark
-          assign mark = w_ways_reg[WAY_BASE+POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
+          assign mark = write_ways[WAY_BASE+POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
         end else begin : g_plain
           assign mark = {CHECK_W{1'b0}};
         end
 
-        // The sweep writes all-zero words, which are valid zero code words.
         assign ram_wdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W] =
-            init_done_reg ? {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]} :
-                            {`PTR_CODE_W{1'b0}};
+            {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]};
 
         ptr_secded_dec u_dec (
             .code(ram_rdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W]),
@@ -452,7 +455,6 @@ module ptr_exp_position #(
       re_side_reg <= issue_side;
       re_amount_reg <= issue_amount;
       re_thr_reg <= issue_position_thr;
-      re_host_data_reg <= issue_host_data;
       re_set_reg <= issue_set;
     end
   end
@@ -476,14 +478,15 @@ module ptr_exp_position #(
     end
   endgenerate
 
+  // Register the decoded sets in every cycle
+  // Only an op in its merge cycle reads them, and the RAM output of any other
+  // cycle is never used, so they need no enable.
   always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      d_ways_reg <= read_ways;
-      d_single_reg <= read_single;
-      d_single_words_reg <= read_single_words;
-      d_double_reg <= read_double;
-      d_unowned_reg <= read_unowned;
-    end
+    d_ways_reg <= read_ways;
+    d_single_reg <= read_single;
+    d_single_words_reg <= read_single_words;
+    d_double_reg <= read_double;
+    d_unowned_reg <= read_unowned;
   end
 
   // Look the key up in the merged sets
@@ -552,7 +555,6 @@ module ptr_exp_position #(
       x_side_reg <= re_side_reg;
       x_delta_reg <= merged_delta;
       x_thr_reg <= re_thr_reg;
-      x_host_data_reg <= re_host_data_reg;
       x_set_reg <= re_set_reg;
       x_ways_reg <= merged_ways;
       x_target_way_reg <= lookup_found ? hit_first : alloc_way;
@@ -670,6 +672,9 @@ module ptr_exp_position #(
   assign check_error = x_reserve_reg && x_found_reg && x_target_poison_reg;
 
   // Add the delta to every field
+  // A host write or restore takes its data straight from the held request.
+  // Only one host op is outstanding at a time, so the data cannot change
+  // before the response, and the pipeline keeps no copy of it.
   genvar field;
   generate
     for (field = 0; field < FIELDS; field = field + 1) begin : g_field
@@ -680,7 +685,7 @@ module ptr_exp_position #(
       wire [  SUM_W-1:0] base_extended;
       wire [  SUM_W-1:0] sum;
 
-      assign base = x_replace ? x_host_data_reg[field*FIELD_W+:FIELD_W] : x_target_reg[field*FIELD_W+:FIELD_W];
+      assign base = x_replace ? issue_host_data[field*FIELD_W+:FIELD_W] : x_target_reg[field*FIELD_W+:FIELD_W];
       assign addend = x_host_restore ? tracker_acc_reg[field*ACC_W+:ACC_W] :
           ((x_changes && (x_field == FIELD_INDEX)) ? x_delta_reg : {ACC_W{1'b0}});
 
@@ -705,13 +710,13 @@ module ptr_exp_position #(
       (tracker_instrument_reg == x_instrument_reg);
   assign restore_ok = tracked;
 
+  // Register the X1 results in every cycle
+  // Only the op at X2 reads them, so they need no enable.
   always @(posedge clk) begin
-    if (s3_valid_reg) begin
-      n_fields_reg <= new_fields;
-      n_tracker_sum_reg <= tracker_sum;
-      n_restore_ok_reg <= restore_ok;
-      n_tracked_reg <= tracked;
-    end
+    n_fields_reg <= new_fields;
+    n_tracker_sum_reg <= tracker_sum;
+    n_restore_ok_reg <= restore_ok;
+    n_tracked_reg <= tracked;
   end
 
   // Commit at X2
@@ -768,20 +773,20 @@ module ptr_exp_position #(
     end
   end
 
+  // Load the response in every cycle
+  // The outputs are forced to zero outside the cycle after a host op's X2.
   always @(posedge clk) begin
-    if (s4_valid_reg && x_host_reg) begin
-      host_rsp_data_reg <= (x_replace && apply) ? n_fields_reg : x_target_reg;
-      if (x_host_restore && !n_restore_ok_reg) begin
-        host_rsp_status_reg <= `PTR_HST_REFUSED;
-      end else if (x_host_write && !slot_ok) begin
-        host_rsp_status_reg <= `PTR_HST_REFUSED;
-      end else if (!x_host_write && !x_found_reg) begin
-        host_rsp_status_reg <= `PTR_HST_NOT_FOUND;
-      end else if ((x_host_read || x_host_snapshot) && x_target_poison_reg) begin
-        host_rsp_status_reg <= `PTR_HST_ECC;
-      end else begin
-        host_rsp_status_reg <= `PTR_HST_OK;
-      end
+    host_rsp_data_reg <= (x_replace && apply) ? n_fields_reg : x_target_reg;
+    if (x_host_restore && !n_restore_ok_reg) begin
+      host_rsp_status_reg <= `PTR_HST_REFUSED;
+    end else if (x_host_write && !slot_ok) begin
+      host_rsp_status_reg <= `PTR_HST_REFUSED;
+    end else if (!x_host_write && !x_found_reg) begin
+      host_rsp_status_reg <= `PTR_HST_NOT_FOUND;
+    end else if ((x_host_read || x_host_snapshot) && x_target_poison_reg) begin
+      host_rsp_status_reg <= `PTR_HST_ECC;
+    end else begin
+      host_rsp_status_reg <= `PTR_HST_OK;
     end
   end
 
