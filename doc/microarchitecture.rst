@@ -339,17 +339,20 @@ youngest matching forwarding register, else the corrected SRAM word. The
 poison bit of the chosen source travels with the value, and only a restore
 clears it.
 
-In ``ptr_exp`` a register that only one stage reads loads in every cycle,
-without an enable. These are the decoded words, which only the merge reads,
-the X1 results, which only X2 reads, and the host response, whose outputs
-are zero outside its cycle. Neither pipeline carries the host data of a
-write or restore. ``ptr_exp`` holds the request from its arrival until the
-response, and only one host op is outstanding at a time, so X1 takes the
-data straight from that register. The exposure table answers a host op from
-its write-back register, which holds the entry as read for a read or
-snapshot and the entry written for a write or restore. The init sweep clears
-the write data ahead of the encoders, because zero data encodes as the zero
-code word.
+In ``ptr_exp`` the op issued four cycles before writes in the younger op's
+read-data cycle, and the younger op takes the written value in that cycle,
+in place of the SRAM word, into the register that holds its decoded words. A
+register that only one cycle reads then loads in every cycle, without an
+enable. These are the decoded words, which only the merge reads, the X1
+results, which only X2 reads, the write-back value, which only the write
+cycle reads, and the host response, whose outputs are zero outside its
+cycle. Neither pipeline carries the host data of a write or restore.
+``ptr_exp`` holds the request from its arrival until the response, and only
+one host op is outstanding at a time, so X1 takes the data straight from
+that register. The exposure table answers a host op from its write-back
+register, which holds the entry as read for a read or snapshot and the entry
+written for a write or restore. The init sweep clears the write data ahead
+of the encoders, because zero data encodes as the zero code word.
 
 These rules were model-checked before the RTL was written, with the Murphi
 models in ``formal/murphi`` (``make model``). ``table_pipeline.m`` runs the

@@ -167,6 +167,7 @@ module ptr_exp_exposure #(
   wire [ENTRY_W-1:0] merged_value;
   wire merged_poison;
   wire merged_from_sram;
+  wire write_match;
   wire merged_reserve;
   wire [ACC_W-1:0] merged_delta;
 
@@ -295,29 +296,30 @@ module ptr_exp_exposure #(
   end
 
   // Register the decoded entry in every cycle
-  // Only an op in its merge cycle reads it, and the RAM output of any other
-  // cycle is never used, so it needs no enable.
+  // Only an op in its merge cycle reads it. The op four slots older writes
+  // its entry in the read-data cycle, so a match takes that entry here, and
+  // the write-back register is read in no later cycle.
+  assign write_match = s5_valid_reg && (w_account_reg == re_account_reg);
+
   always @(posedge clk) begin
-    d_value_reg <= read_value;
-    d_poison_reg <= read_marked || read_new_double;
+    d_value_reg <= write_match ? w_value_reg : read_value;
+    d_poison_reg <= write_match ? w_poison_reg : (read_marked || read_new_double);
     d_single_reg <= |read_single;
     d_single_words_reg <= read_single;
     d_double_reg <= read_new_double;
   end
 
   // Register the forwarding matches
-  // At this point the op two slots older is at X1 and the op four slots
-  // older has just written, so both still hold their entries.
   always @(posedge clk) begin
     if (s1_valid_reg) begin
       forward_x2_reg <= s3_valid_reg && (x_account_reg == re_account_reg);
-      forward_write_reg <= s5_valid_reg && (w_account_reg == re_account_reg);
+      forward_write_reg <= write_match;
     end
   end
 
-  // Merge the youngest older result over the SRAM entry
-  assign merged_value = forward_x2_reg ? result_value : (forward_write_reg ? w_value_reg : d_value_reg);
-  assign merged_poison = forward_x2_reg ? result_poison : (forward_write_reg ? w_poison_reg : d_poison_reg);
+  // Merge the result of the op at X2 over the registered entry
+  assign merged_value = forward_x2_reg ? result_value : d_value_reg;
+  assign merged_poison = forward_x2_reg ? result_poison : d_poison_reg;
   assign merged_from_sram = !forward_x2_reg && !forward_write_reg;
   assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
   assign merged_delta = re_release_reg ? -{3'b000, re_amount_reg} : {3'b000, re_amount_reg};
@@ -446,10 +448,13 @@ module ptr_exp_exposure #(
   assign result_poison = x_poison_reg && !(apply && x_replace);
   assign tracker_hit = tracker_active_reg && (tracker_account_reg == x_account_reg);
 
+  // Load the write-back entry in every cycle
+  // Only the write cycle and the host response read it, so only the index
+  // needs an enable.
   always @(posedge clk) begin
+    w_value_reg  <= result_value;
+    w_poison_reg <= result_poison;
     if (s4_valid_reg) begin
-      w_value_reg   <= result_value;
-      w_poison_reg  <= result_poison;
       w_account_reg <= x_account_reg;
     end
   end

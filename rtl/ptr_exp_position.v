@@ -257,6 +257,7 @@ module ptr_exp_position #(
 
   wire [BANKS*BANK_W-1:0] merged_ways;
   wire [BANKS-1:0] merged_from_sram;
+  wire [BANKS-1:0] write_match;
   wire [KEY_MATCH_W-1:0] lookup_key;
   wire [ALL_WAYS-1:0] way_hit;
   wire [ALL_WAYS-1:0] way_occupied;
@@ -459,30 +460,36 @@ module ptr_exp_position #(
     end
   end
 
-  // Register the decoded sets and the forwarding matches
+  // Register the forwarding matches
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_forward
+      assign write_match[bank] = s5_valid_reg && (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
+
       always @(posedge clk) begin
         if (s1_valid_reg) begin
           forward_x2_reg[bank] <= s3_valid_reg &&
               (x_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
-          forward_write_reg[bank] <= s5_valid_reg &&
-              (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
+          forward_write_reg[bank] <= write_match[bank];
         end
       end
 
-      // Merge the youngest older result over the SRAM set
+      // Take the set being written in place of the SRAM set
+      // The op four slots older writes its set in this cycle, so it is taken
+      // here, and the write-back register is read in no later cycle.
+      always @(posedge clk) begin
+        d_ways_reg[bank*BANK_W+:BANK_W] <= write_match[bank] ? w_ways_reg[bank*BANK_W+:BANK_W] :
+            read_ways[bank*BANK_W+:BANK_W];
+      end
+
+      // Merge the result of the op at X2 over the registered set
       assign merged_ways[bank*BANK_W+:BANK_W] = forward_x2_reg[bank] ? result_ways[bank*BANK_W+:BANK_W] :
-          (forward_write_reg[bank] ? w_ways_reg[bank*BANK_W+:BANK_W] : d_ways_reg[bank*BANK_W+:BANK_W]);
+          d_ways_reg[bank*BANK_W+:BANK_W];
       assign merged_from_sram[bank] = !forward_x2_reg[bank] && !forward_write_reg[bank];
     end
   endgenerate
 
-  // Register the decoded sets in every cycle
-  // Only an op in its merge cycle reads them, and the RAM output of any other
-  // cycle is never used, so they need no enable.
+  // Register the error flags in every cycle
   always @(posedge clk) begin
-    d_ways_reg <= read_ways;
     d_single_reg <= read_single;
     d_single_words_reg <= read_single_words;
     d_double_reg <= read_double;
@@ -734,10 +741,12 @@ module ptr_exp_position #(
     end
   endgenerate
 
+  // Load the write-back sets in every cycle
+  // Only the write cycle reads them, so only the set index needs an enable.
   always @(posedge clk) begin
+    w_ways_reg <= result_ways;
     if (s4_valid_reg) begin
-      w_ways_reg <= result_ways;
-      w_set_reg  <= x_set_reg;
+      w_set_reg <= x_set_reg;
     end
   end
 
