@@ -461,9 +461,12 @@ module ptr_exp_position #(
   end
 
   // Register the forwarding matches
+  // The write match also needs an op in its read-data cycle, so it stays low
+  // through reset and the init sweep, whatever the stage 5 valid holds.
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_forward
-      assign write_match[bank] = s5_valid_reg && (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
+      assign write_match[bank] = s1_valid_reg && s5_valid_reg &&
+          (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
 
       always @(posedge clk) begin
         if (s1_valid_reg) begin
