@@ -768,17 +768,26 @@ Icarus starts every flop of the netlist at X. The tests are listed below.
 ``test_reset[x]`` passes with the macros at X because the init sweep writes
 every SRAM word before the first lookup.
 
-Icarus runs the netlist (about 384,000 cells) at about four cycles per
-second. On a shared eight-core machine the synthesis took about 70 minutes,
-each reset check (4,360 cycles) about 20 minutes and the smoke test (5,650
-cycles) about 26 minutes. ``make gls`` runs the three tests in parallel and
+Icarus runs the netlist (about 385,000 cells) at about six cycles per
+second. On a shared eight-core machine the synthesis took about 50 minutes,
+each reset check (4,360 cycles) about 14 minutes and the smoke test (5,480
+cycles) about 15 minutes. ``make gls`` runs the three tests in parallel and
 stops them after four hours.
 
-Both reset checks and the smoke test passed on a netlist of the RTL before
-the sequence tables shared one engine. On a netlist with the shared engine
-``test_reset[x]`` passes and the smoke test fails: ``s_apb_prdata`` has X
-bits on an APB read that completes in cycle 5,554, while the state is read
-back after the order was forwarded. The cause is not yet traced.
+Both reset checks and the smoke test pass on the netlist of this revision.
+The smoke test's 272 APB transfers match those of the RTL run in Icarus,
+value for value. During the read-back, ``ptr_chk`` drives X on its host
+status, which is first loaded by a throttle command, and ``ptr_ord`` drives
+X on its host read data, which is first loaded by an order table read.
+Neither unit owns the tables read at that time, and the response select of
+``ptr_ctl`` keeps both out of ``TBL_STATUS`` and ``TBL_DATA`` in the
+netlist as in the RTL.
+
+An earlier netlist, of the RTL just after the sequence tables were given
+one shared engine, failed the smoke test with X on ``s_apb_prdata`` in
+cycle 5,554. In the RTL of that revision this is the ``TBL_STATUS`` read
+that ends the position table read. That netlist was not kept and the X was
+not traced.
 
 Not yet covered
 ---------------

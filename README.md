@@ -108,9 +108,10 @@ Other targets run outside CI:
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
-| Cells after synthesis, minimum sizes, units kept | — | 384,116 cells and 145 macros: `ptr_ord` 97,172, `ptr_exp` 83,861, `ptr_egress` 67,552, `ptr_fb` 36,357, `ptr_ref` 34,314, `ptr_ctl` 27,617, `ptr_chk` 18,898, `ptr_ingress` 18,345 | `make gls` (its synthesis step) |
-| Worst setup slack at the slow corner, minimum sizes | ≥ 0 | +422 ps after pre-placement fan-out buffering, +109 ps before; no placement or wires | `make gls` (its synthesis step) |
+| Cells after synthesis, minimum sizes, units kept | — | 384,682 cells and 145 macros: `ptr_ord` 97,314, `ptr_exp` 80,651, `ptr_egress` 68,243, `ptr_ref` 36,807, `ptr_fb` 36,621, `ptr_ctl` 28,091, `ptr_chk` 18,778, `ptr_ingress` 18,177 | `make gls` (its synthesis step) |
+| Worst setup slack at the slow corner, minimum sizes | ≥ 0 | +205 ps after pre-placement fan-out buffering, +110 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known from the second reset cycle through the init sweep, with the SRAMs at X and at random | `make gls` |
+| Gate-level smoke test, minimum sizes | Passes against the model | Passes, with the same 272 APB transfers and values as the RTL run in Icarus | `make gls` |
 
 ## Known issues
 
@@ -130,11 +131,10 @@ Other targets run outside CI:
   order-tracker and reference-table changes. The last full-size figure,
   363,561 cells and 370 `fakeram7_2048x39` macros with +344 ps setup slack
   before placement, comes from the earlier RTL and a flattened synthesis.
-- The `smoke` test on the synthesized netlist (`make gls`) passed on a
-  flattened netlist of an earlier revision and fails on the current one
-  with units kept as modules: `s_apb_prdata` has X bits on an APB read in
-  cycle 5,554, during the state read-back. The RTL in Icarus, started from
-  X, shows no X there. The cause is not traced yet.
+- An earlier netlist, of the RTL just after the sequence tables were given
+  one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
+  in cycle 5,554. That netlist was not kept and the X was not traced. It
+  does not occur on the netlist of this revision.
 - Mutants: rows 3, 7, 8, 12, 20, 28 and 29 of `dv/mutants.tsv` are proved
   equivalent by eqy in `make formal` (7 only under the phase rules of
   `ptr_top`). Row 21 is waived because it differs only for an open order
