@@ -8,11 +8,11 @@
 # other submodules hold no changed line, so they are read as black boxes
 # whose port nets are matched.
 [gold]
-read_slang --top ptr_fb -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gold gold/ptr_ram.v gold/ptr_secded_enc.v gold/ptr_secded_dec.v gold/ptr_fifo.v gold/ptr_mul32.v gold/ptr_framer.v gold/ptr_seq_engine.v gold/ptr_fb_seq.v gold/ptr_fb_faults.v gold/ptr_fb_release.v gold/ptr_fb.v --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_fifo --blackboxed-module ptr_fb_seq --blackboxed-module ptr_fb_faults --blackboxed-module ptr_fb_release
+read_slang --top ptr_fb -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gold gold/ptr_ram.v gold/ptr_secded_enc.v gold/ptr_secded_dec.v gold/ptr_fifo.v gold/ptr_mul32.v gold/ptr_framer.v gold/ptr_seq_engine.v gold/ptr_fb_seq.v gold/ptr_fb_faults.v gold/ptr_fb_release.v gold/ptr_fb.v macros/fakeram7_64x21.v macros/fakeram7_256x32.v macros/fakeram7_2048x39.v macros/fakeregfile_64x64.v --blackboxed-module fakeram7_64x21 --blackboxed-module fakeram7_256x32 --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeregfile_64x64 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_fifo --blackboxed-module ptr_fb_seq --blackboxed-module ptr_fb_faults --blackboxed-module ptr_fb_release
 prep -top ptr_fb
 
 [gate]
-read_slang --top ptr_fb -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gate gate/ptr_ram.v gate/ptr_secded_enc.v gate/ptr_secded_dec.v gate/ptr_fifo.v gate/ptr_mul32.v gate/ptr_framer.v gate/ptr_seq_engine.v gate/ptr_fb_seq.v gate/ptr_fb_faults.v gate/ptr_fb_release.v gate/ptr_fb.v --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_fifo --blackboxed-module ptr_fb_seq --blackboxed-module ptr_fb_faults --blackboxed-module ptr_fb_release
+read_slang --top ptr_fb -G NUM_SESSIONS=2 -G NUM_INSTRUMENTS=2 -I gate gate/ptr_ram.v gate/ptr_secded_enc.v gate/ptr_secded_dec.v gate/ptr_fifo.v gate/ptr_mul32.v gate/ptr_framer.v gate/ptr_seq_engine.v gate/ptr_fb_seq.v gate/ptr_fb_faults.v gate/ptr_fb_release.v gate/ptr_fb.v macros/fakeram7_64x21.v macros/fakeram7_256x32.v macros/fakeram7_2048x39.v macros/fakeregfile_64x64.v --blackboxed-module fakeram7_64x21 --blackboxed-module fakeram7_256x32 --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeregfile_64x64 --blackboxed-module ptr_ram --blackboxed-module ptr_secded_enc --blackboxed-module ptr_secded_dec --blackboxed-module ptr_fifo --blackboxed-module ptr_fb_seq --blackboxed-module ptr_fb_faults --blackboxed-module ptr_fb_release
 prep -top ptr_fb
 
 # Leave the strobe and the multiplier's valid bits unmatched
