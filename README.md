@@ -103,38 +103,99 @@ Other targets run outside CI:
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors | `make scrub` |
-| Line coverage of `rtl/` | 90% | 98.0% (634 of 647 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.8% (1,219 of 1,246) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.0% (643 of 656 points, 6 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.9% (1,227 of 1,253) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
-| Cells after synthesis, minimum sizes, units kept | — | 384,682 cells and 145 macros: `ptr_ord` 97,314, `ptr_exp` 80,651, `ptr_egress` 68,243, `ptr_ref` 36,807, `ptr_fb` 36,621, `ptr_ctl` 28,091, `ptr_chk` 18,778, `ptr_ingress` 18,177 | `make gls` (its synthesis step) |
-| Worst setup slack at the slow corner, minimum sizes | ≥ 0 | +205 ps after pre-placement fan-out buffering, +110 ps before; no placement or wires | `make gls` (its synthesis step) |
-| Gate-level reset, minimum sizes | Every control output known after reset | Known from the second reset cycle through the init sweep, with the SRAMs at X and at random | `make gls` |
-| Gate-level smoke test, minimum sizes | Passes against the model | Passes, with the same 272 APB transfers and values as the RTL run in Icarus | `make gls` |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ref` 36,284 and 46 macros, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
+| Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
+| Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
+
+### Unit layouts
+
+Each unit is laid out alone at the minimum sizes (64 sessions, 1,024
+instruments, 4,096 orders) by `make pnr PNR_UNITS=<unit>`, with two threads
+per run. No run has reached the end of detailed routing yet, so none has a
+final DRC count, unrouted-net count or per-corner slack from
+`syn/corners.tcl`. The figures below are the flow's own after the last step
+that finished, at the WC corner, in ps.
+
+| Unit | Attempt | Cells (macros) after the last step | Last step finished | Setup WNS / TNS | Hold WNS / TNS | Detailed routing | Make target |
+|---|---|---|---|---|---|---|---|
+| `ptr_ingress` | 1 | 8,236 (2) | Global routing | −477 / −933 | +5.4 / 0 | Stopped after the first pass, 1,454 violations | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 2 | 8,236 (2) | Global routing | +34.1 / 0 | +5.1 / 0 | Stopped in its second pass, 1,441 violations after the first | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_egress` | 1 | 15,914 (6) | Floorplan | +211.6 / 0 | −61.8 / −17,715 | Not reached: hold repair in clock tree synthesis stopped at the resizer's buffer limit | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_egress` | 2 | 20,799 (6) | Global routing | +125.9 / 0 | +3.6 / 0 | Stopped at its start | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_ctl` | 1 | 33,510 (0) | Global routing | −498.7 | — | Stopped at its start | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_ctl` | 2 | 32,468 (0) | Global routing | +50.2 / 0 | +5.0 / 0 | Stopped at 10% of the first pass, 0 violations | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_chk` | 1 | 23,406 (4) | Global routing | −1.8 / −1.8 | +4.6 / 0 | Killed by the host's memory limit at 90% of the first pass, 1,736 violations | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_fb` | 1 | 30,532 (2) | Global routing | +15.9 / 0 | +5.0 / 0 | Stopped at 40% of the first pass, 971 violations | `make pnr PNR_UNITS=ptr_fb` |
+| `ptr_ref` | 1 | 36,284 (46) | Floorplan | +242.3 / 0 | −34.8 / −59,687 | Not reached: hold repair in clock tree synthesis stopped at the resizer's buffer limit, −235.5 ps left after 9,536 buffers | `make pnr PNR_UNITS=ptr_ref` |
+
+`ptr_exp` and `ptr_ord` have not been laid out, because each is still far
+past the unit size that the flow lays out in an hour (see Known issues).
+
+The units were first reduced without changing any port cycle. Arrays of up
+to 256 words and over 1,024 bits moved from flops into small SRAM macros
+(the 64-entry sequence tables above all), the egress payload buffer moved
+into two register-file macros, the order-key records stopped keeping
+fields that are never read and share one write-back stage, and the
+exposure and position pipelines lost registers that only copied host data
+or held a value for one cycle. The `make gls` synthesis step gave 384,682
+cells for `ptr_top` at the minimum sizes before these changes, with
+`ptr_ord` 97,314, `ptr_exp` 80,651, `ptr_egress` 68,243 and `ptr_ingress`
+18,177.
 
 ## Known issues
 
 - Layout: no unit has a finished layout yet, so the release check of
   `make pnr` (every net routed, no router DRC violation, no negative setup
-  or hold slack at WC and BC) is not met. The first attempt at `ptr_chk`
-  (`make pnr PNR_UNITS=ptr_chk`, 25,477 cells and 2 macros after global
-  routing) had +66 ps setup and +5 ps hold slack, worst of both corners,
-  after global routing, and was stopped during detailed routing with 2,004
-  violations left after the router's first repair pass reached 40%. The
-  other seven units have not been laid out. Detailed routing of that unit
-  took 14 GB.
-- The three largest units at the minimum sizes (`ptr_ord`, `ptr_exp`,
-  `ptr_egress`) are well past the flow's 40,000-cell working size, and the
-  logic that makes them so has not been found and removed yet.
-- `make synth` has not been run at full size since the sequence-table,
-  order-tracker and reference-table changes. The last full-size figure,
-  363,561 cells and 370 `fakeram7_2048x39` macros with +344 ps setup slack
-  before placement, comes from the earlier RTL and a flattened synthesis.
-- An earlier netlist, of the RTL just after the sequence tables were given
-  one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
-  in cycle 5,554. That netlist was not kept and the X was not traced. It
-  does not occur on the netlist of this revision.
+  or hold slack at WC and BC) is not met for any unit. The runs of the
+  table above were made side by side with two threads each on a loaded
+  host, and detailed routing did not finish in the time available. Six
+  units have had one or two attempts. The best figures after global
+  routing are clean for `ptr_ingress`, `ptr_egress`, `ptr_ctl` and
+  `ptr_fb`. `ptr_chk` is 1.8 ps short of setup after global routing, on
+  the path from `now` through the token-bucket time arithmetic into
+  `u_throttle.time_reg`.
+- Layout of `ptr_ref`: hold repair in clock tree synthesis runs out of
+  buffers at the data pins of the instrument-table macros (−435 ps before
+  repair, −236 ps after 9,536 buffers). The write data comes from flops in
+  `ptr_ref_table`, so the slack points at clock skew between the flops and
+  the 46 macros rather than at a port budget. The cause has not been
+  traced.
+- `ptr_exp` (66,513 cells) and `ptr_ord` (77,808 cells) are still well
+  past 40,000 cells at the minimum sizes (`make gls`, its synthesis step)
+  and have not been laid out. In `ptr_exp`, the 64 SECDED decoders (about
+  15,000 cells) are needed because every word of both position sets is checked,
+  counted and written back, and the rest of the position table is three
+  copies of both sets and 56 write encoders. Per-way RAMs with write
+  enables would remove most of that, but would change how corrected words
+  are written back. In `ptr_ord`, the five key records (about 8,500 cells
+  each) still hold whole buckets, because a bank is one RAM word with no write
+  mask. No size below the minimum has been tried.
+- Earlier layout attempts found three paths that crossed units in one
+  cycle or drove a macro straight from a port, and each is now fixed in
+  the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
+  registered from next state in `ptr_egress`, and the egress payload beats
+  are registered before the register-file macros. The second attempts of
+  `ptr_ctl`, `ptr_ingress` and `ptr_egress` include these fixes.
+- `make synth` has not been run at full size on this revision. The last
+  full-size figure, 363,561 cells and 370 `fakeram7_2048x39` macros with
+  +344 ps setup slack before placement, comes from an earlier RTL and a
+  flattened synthesis.
+- `make gls` passed (reset from X with the SRAMs at X and at random, and
+  the `smoke` test with the same 272 APB transfers and values as the RTL
+  run in Icarus) on the revision before the small-macro mapping, the
+  egress register files and the `ptr_exp` and `ptr_ord` reductions. It has
+  not been run to the end on this revision. An older netlist, of the RTL
+  just after the sequence tables were given one shared engine, failed the
+  `smoke` test with X bits on `s_apb_prdata` in cycle 5,554. That netlist
+  was not kept and the X was not traced.
+- The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
+  Liberty. `ptr_regfile` ties the mask high on the assumption that a set
+  bit is written, as the simulation model does.
 - Mutants: rows 3, 7, 8, 12, 20, 28 and 29 of `dv/mutants.tsv` are proved
   equivalent by eqy in `make formal` (7 only under the phase rules of
   `ptr_top`). Row 21 is waived because it differs only for an open order
@@ -143,11 +204,16 @@ Other targets run outside CI:
   simulation). Row 1 is waived because its eqy proof, which passed before
   the order tracker was split, now leaves partitions open; the setup has
   not been reworked.
-- CI runs a little past its half-hour aim: `bash .ci/run` from a fresh
-  clone took 31 minutes on an eight-core machine, with `make coverage` (18
-  minutes of tests), `make mutants` (17 minutes) and `make formal` (11
-  minutes of SymbiYosys, then 13 of eqy) side by side. It has not been
-  timed on a two-core machine, where it will take several times as long.
+- CI runs past its half-hour aim. `bash .ci/run` from a fresh clone took
+  31 minutes on an idle eight-core machine before this revision added
+  tests and units. On this revision it was run with layout and synthesis
+  runs sharing the machine: lint and elab took 4 minutes, then side by side
+  `make coverage` 32 minutes of tests, `make mutants` 30 minutes and the
+  SymbiYosys part of `make formal` 18 minutes. Its eqy part stopped at two
+  setups that could not read the new macro models; after that fix, the
+  eqy part alone passed in 20 minutes on the loaded machine. It has not
+  been timed on a two-core machine, where it will take several times as
+  long.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
