@@ -111,20 +111,22 @@ Other targets run outside CI:
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ref` 36,284 and 46 macros, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
+| Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
+| Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
 
 ### Unit layouts
 
 Each unit is laid out alone at the minimum sizes (64 sessions, 1,024
 instruments, 4,096 orders) by `make pnr PNR_UNITS=<unit>`, with two threads
-per run. No run has reached the end of detailed routing yet, so none has a
-final DRC count, unrouted-net count or per-corner slack from
-`syn/corners.tcl`. The figures below are the flow's own after the last step
-that finished, at the WC corner, in ps.
+per run. One run, the second of `ptr_ingress`, went through the whole flow,
+and its row gives the figures of `syn/pnr_report.py` at both corners. The
+other rows give the flow's own figures after the last step that finished,
+at the WC corner. Times are in ps.
 
 | Unit | Attempt | Cells (macros) after the last step | Last step finished | Setup WNS / TNS | Hold WNS / TNS | Detailed routing | Make target |
 |---|---|---|---|---|---|---|---|
 | `ptr_ingress` | 1 | 8,236 (2) | Global routing | −477 / −933 | +5.4 / 0 | Stopped after the first pass, 1,454 violations | `make pnr PNR_UNITS=ptr_ingress` |
-| `ptr_ingress` | 2 | 8,236 (2) | Global routing | +34.1 / 0 | +5.1 / 0 | Stopped in its second pass, 1,441 violations after the first | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 2 | 8,236 (2), 1,161 µm² | Whole flow | WC +48.0 / 0, BC +200.2 / 0 | WC +39.6 / 0, BC −0.8 / −2.9 | Done: 0 DRC violations, 0 unrouted nets | `make pnr PNR_UNITS=ptr_ingress` |
 | `ptr_egress` | 1 | 15,914 (6) | Floorplan | +211.6 / 0 | −61.8 / −17,715 | Not reached: hold repair in clock tree synthesis stopped at the resizer's buffer limit | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_egress` | 2 | 20,799 (6) | Global routing | +125.9 / 0 | +3.6 / 0 | Stopped at its start | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_ctl` | 1 | 33,510 (0) | Global routing | −498.7 | — | Stopped at its start | `make pnr PNR_UNITS=ptr_ctl` |
@@ -149,14 +151,15 @@ cells for `ptr_top` at the minimum sizes before these changes, with
 
 ## Known issues
 
-- Layout: no unit has a finished layout yet, so the release check of
-  `make pnr` (every net routed, no router DRC violation, no negative setup
-  or hold slack at WC and BC) is not met for any unit. The runs of the
-  table above were made side by side with two threads each on a loaded
-  host, and detailed routing did not finish in the time available. Six
-  units have had one or two attempts. The best figures after global
-  routing are clean for `ptr_ingress`, `ptr_egress`, `ptr_ctl` and
-  `ptr_fb`. `ptr_chk` is 1.8 ps short of setup after global routing, on
+- Layout: the release check of `make pnr` (every net routed, no router
+  DRC violation, no negative setup or hold slack at WC and BC) is not met
+  for any unit. `ptr_ingress` is routed with no DRC violation and no
+  unrouted net, and misses only by −0.8 ps of hold at BC (−2.9 ps total);
+  that path has not been looked at. The other runs of the table above were
+  made side by side with two threads each on a loaded host, and their
+  detailed routing did not finish in the time available. Six units have
+  had one or two attempts. The figures after global routing are clean for
+  `ptr_egress`, `ptr_ctl` and `ptr_fb`. `ptr_chk` is 1.8 ps short of setup after global routing, on
   the path from `now` through the token-bucket time arithmetic into
   `u_throttle.time_reg`.
 - Layout of `ptr_ref`: hold repair in clock tree synthesis runs out of
@@ -185,14 +188,11 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   full-size figure, 363,561 cells and 370 `fakeram7_2048x39` macros with
   +344 ps setup slack before placement, comes from an earlier RTL and a
   flattened synthesis.
-- `make gls` passed (reset from X with the SRAMs at X and at random, and
-  the `smoke` test with the same 272 APB transfers and values as the RTL
-  run in Icarus) on the revision before the small-macro mapping, the
-  egress register files and the `ptr_exp` and `ptr_ord` reductions. It has
-  not been run to the end on this revision. An older netlist, of the RTL
-  just after the sequence tables were given one shared engine, failed the
-  `smoke` test with X bits on `s_apb_prdata` in cycle 5,554. That netlist
-  was not kept and the X was not traced.
+- An older netlist, of the RTL just after the sequence tables were given
+  one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
+  in cycle 5,554. That netlist was not kept and the X was not traced. The
+  netlist of the revision before the unit reductions and the netlist of
+  this revision both pass.
 - The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
   Liberty. `ptr_regfile` ties the mask high on the assumption that a set
   bit is written, as the simulation model does.
