@@ -109,6 +109,8 @@ Other targets run outside CI:
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ref` 36,284 and 46 macros, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
+| Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
+| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
@@ -184,10 +186,6 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   registered from next state in `ptr_egress`, and the egress payload beats
   are registered before the register-file macros. The second attempts of
   `ptr_ctl`, `ptr_ingress` and `ptr_egress` include these fixes.
-- `make synth` has not been run at full size on this revision. The last
-  full-size figure, 363,561 cells and 370 `fakeram7_2048x39` macros with
-  +344 ps setup slack before placement, comes from an earlier RTL and a
-  flattened synthesis.
 - An older netlist, of the RTL just after the sequence tables were given
   one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
   in cycle 5,554. That netlist was not kept and the X was not traced. The
