@@ -45,10 +45,10 @@ ifeq ($(PTR_KEEP_UNITS),1)
 export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
 endif
 
-# Repair hold with 5 ps to spare, so that detailed routing does not bring
-# back a violation that repair left at exactly zero. A larger margin runs
-# into the resizer's limit on inserted buffers (a fifth of the instances).
-export HOLD_SLACK_MARGIN = 5
+# Repair hold with 15 ps to spare, because detailed routing moves the
+# slack at the macro data pins by several picoseconds after repair (a
+# 5 ps margin left -0.8 ps at BC on a routed unit)
+export HOLD_SLACK_MARGIN = 15
 
 # Report slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl
