@@ -423,17 +423,35 @@ numbers, fills at a price other than the order's, and more than one key.
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
 records: two for order slots, two for feedback matches and an auxiliary one
-for host commands and the walker. A record holds the decoded words of its
-buckets with their poison flags and takes every key write that lands on one
-of them, so its search results (hit and slot, a poisoned way that could hold
-the key, the least loaded bank and its free way, the way a clear names) are
-current whenever they are used. The search reads the held words with the
-write in progress, and in the cycle after the lookup with the words being
-loaded. No result is used in that cycle. At X2 the committing record passes
-its buckets and search results to one write-back stage shared by all five.
-It inserts, deletes or clears the way and marks for writing every bank it
-changed or that still holds a word the lookup corrected, and the banks
-are written in the following write cycle.
+for host commands and the walker. Every code word of a bucket is its own
+macro column with its own write enable, so a key write touches only the
+words it changes. The key table searches the decoded bucket for the key of
+the lookup once, in the cycle after the lookup. The record keeps the result
+of each way (key match, way taken, poisoned way that could hold the key),
+the slot of the matching way, the way a clear names, and the words the
+lookup corrected.
+
+A key write that lands on a held bucket fills or empties ways in the
+record's state. Every other word it writes is a corrected word, which every
+record holding that bucket has read the same, so the write only ends that
+word's pending write-back in the other records. The search results (hit and
+slot, a poisoned way that could hold the key, the least loaded bank and its
+free way, the way a clear names) include the write in progress and, in the
+cycle after the lookup, the words being loaded. No result is used in that
+cycle.
+
+At X2 the committing record passes its search results to one write-back
+stage shared by all five. The stage fills, empties or clears the way, and
+in the following write cycle writes those words and every corrected word
+that no later write has replaced. It reads the corrected words from the
+record in the write cycle, because a record's next lookup loads two cycles
+later at the earliest.
+
+A word that turns bad after one record has loaded its bucket and before a
+second record loads it is seen only by the second. A write from the first
+record leaves that word as it is unless it changes the word's way, and the
+second record writes it back when it commits, so a lookup in between counts
+the error again.
 
 Tables
 ------
@@ -527,6 +545,13 @@ macros. Every macro shows read data the cycle after ``en`` with ``we`` low, as t
 flops do, and its Liberty gives the same 218 ps clock to output and 50 ps
 setup as ``fakeram7_2048x39``. The read data is not defined after a write
 cycle.
+
+A ``ptr_ram`` can split its word into ``WRITE_PARTS`` equal slices, each
+with its own bit of ``we``. A write then enables only the macro columns of
+the slices it writes, because the macros have no write mask. Slices that
+do not fill whole columns keep the array in flops. The order key banks use
+one slice per code word, and at every supported size their 2,048-word
+macros give each code word a column of its own.
 
 Sequence tables
 ---------------

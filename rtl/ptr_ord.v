@@ -153,8 +153,7 @@ module ptr_ord #(
   wire [RECORDS*BANKS-1:0] rec_load_double;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket;
   wire [RECORDS*ROW_BITS-1:0] rec_row_data;
-  wire [RECORDS*ROW_WORDS-1:0] rec_row_poison;
-  wire [RECORDS*BANKS-1:0] rec_row_dirty;
+  wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   wire [RECORDS*SESSION_W-1:0] rec_key_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_key_clord;
   wire [RECORDS*ROW_WAYS-1:0] rec_match;
@@ -180,14 +179,23 @@ module ptr_ord #(
   wire [ROW_BITS-1:0] key_read_data;
   wire [ROW_WORDS-1:0] key_read_single;
   wire [ROW_WORDS-1:0] key_read_double;
-  reg [BANKS-1:0] key_write_en_reg;
-  reg [BANKS*BUCKET_W-1:0] key_write_bucket_reg;
-  reg [ROW_BITS-1:0] key_write_data_reg;
-  reg [ROW_WORDS-1:0] key_write_poison_reg;
+  wire [ROW_WAYS-1:0] key_read_match;
+  wire [ROW_WAYS-1:0] key_read_used;
+  wire [ROW_WAYS-1:0] key_read_maybe;
+  wire [SLOT_W-1:0] key_read_slot;
+  reg [SESSION_W-1:0] key_search_session_reg;
+  reg [`PTR_CLORD_W-1:0] key_search_clord_reg;
+  wire [ROW_WORDS-1:0] key_write_en;
+  wire [BANKS*BUCKET_W-1:0] key_write_bucket;
+  wire [ROW_BITS-1:0] key_write_data;
+  wire key_write_insert;
+  wire [3:0] key_write_insert_way;
+  wire [SESSION_W-1:0] key_write_session;
+  wire [`PTR_CLORD_W-1:0] key_write_clord;
+  wire [SLOT_W-1:0] key_write_slot;
+  wire [ROW_WAYS-1:0] key_write_empty;
   wire key_commit;
-  reg [ROW_BITS-1:0] commit_row_data;
-  reg [ROW_WORDS-1:0] commit_row_poison;
-  reg [BANKS-1:0] commit_row_dirty;
+  reg [ROW_WORDS-1:0] commit_row_dirty;
   reg [SESSION_W-1:0] commit_key_session;
   reg [`PTR_CLORD_W-1:0] commit_key_clord;
   reg [ROW_WAYS-1:0] commit_match;
@@ -196,9 +204,6 @@ module ptr_ord #(
   reg commit_clear;
   reg [3:0] commit_clear_way;
   integer select_record;
-  wire [BANKS-1:0] key_update_en;
-  wire [ROW_BITS-1:0] key_update_data;
-  wire [ROW_WORDS-1:0] key_update_poison;
 
   // Pipeline connections
   wire issue_valid;
@@ -452,10 +457,18 @@ module ptr_ord #(
           .read_data(key_read_data),
           .read_single(key_read_single),
           .read_double(key_read_double),
-          .write_en(key_write_en_reg),
-          .write_bucket(key_write_bucket_reg),
-          .write_data(key_write_data_reg),
-          .write_poison(key_write_poison_reg),
+          .read_match(key_read_match),
+          .read_used(key_read_used),
+          .read_maybe(key_read_maybe),
+          .read_slot(key_read_slot),
+          .write_en(key_write_en),
+          .write_bucket(key_write_bucket),
+          .write_insert(key_write_insert),
+          .write_insert_way(key_write_insert_way),
+          .write_session(key_write_session),
+          .write_clord(key_write_clord),
+          .write_slot(key_write_slot),
+          .write_empty(key_write_empty),
           .release_record(rec_release[record]),
           .busy(rec_busy[record]),
           .hit(rec_hit[record]),
@@ -470,8 +483,7 @@ module ptr_ord #(
           .way_lost(rec_way_lost[record]),
           .way_poison(rec_way_poison[record]),
           .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
-          .row_poison(rec_row_poison[record*ROW_WORDS+:ROW_WORDS]),
-          .row_dirty(rec_row_dirty[record*BANKS+:BANKS]),
+          .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS]),
           .key_session(rec_key_session[record*SESSION_W+:SESSION_W]),
           .key_clord(rec_key_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
           .match(rec_match[record*ROW_WAYS+:ROW_WAYS]),
@@ -490,28 +502,45 @@ module ptr_ord #(
       order_lookup[1] ? track_bucket[BANKS*BUCKET_W+:BANKS*BUCKET_W] :
       host_lookup ? host_hash : {BANKS{walk_bucket}};
 
+  // Keep the looked-up key for the search of its buckets
+  always @(posedge clk) begin
+    if (key_read_en) begin
+      key_search_session_reg <= match_lookup ? match_session :
+          order_lookup[0] ? track_session[0+:SESSION_W] :
+          order_lookup[1] ? track_session[SESSION_W+:SESSION_W] : host_session;
+      key_search_clord_reg <= match_lookup ? match_clord :
+          order_lookup[0] ? track_clord[0+:`PTR_CLORD_W] :
+          order_lookup[1] ? track_clord[`PTR_CLORD_W+:`PTR_CLORD_W] : host_clord;
+    end
+  end
+
   ptr_ord_keys #(
-      .BUCKETS(BUCKETS)
+      .BUCKETS  (BUCKETS),
+      .SESSION_W(SESSION_W),
+      .SLOT_W   (SLOT_W)
   ) u_keys (
       .clk(clk),
       .init_write(init_write),
       .init_index(init_index_reg[BUCKET_W-1:0]),
       .read_en(key_read_en),
       .read_bucket(key_read_bucket),
-      .write_en(key_write_en_reg),
-      .write_bucket(key_write_bucket_reg),
-      .write_data(key_write_data_reg),
-      .write_poison(key_write_poison_reg),
+      .search_session(key_search_session_reg),
+      .search_clord(key_search_clord_reg),
+      .write_en(key_write_en),
+      .write_bucket(key_write_bucket),
+      .write_data(key_write_data),
       .read_data(key_read_data),
       .read_single(key_read_single),
-      .read_double(key_read_double)
+      .read_double(key_read_double),
+      .read_match(key_read_match),
+      .read_used(key_read_used),
+      .read_maybe(key_read_maybe),
+      .read_slot(key_read_slot)
   );
 
   // Select the committing record's buckets and search results
   always @(*) begin
-    commit_row_data = {ROW_BITS{1'b0}};
-    commit_row_poison = {ROW_WORDS{1'b0}};
-    commit_row_dirty = {BANKS{1'b0}};
+    commit_row_dirty = {ROW_WORDS{1'b0}};
     commit_key_session = {SESSION_W{1'b0}};
     commit_key_clord = {`PTR_CLORD_W{1'b0}};
     commit_match = {ROW_WAYS{1'b0}};
@@ -521,9 +550,7 @@ module ptr_ord #(
     commit_clear_way = 4'd0;
     for (select_record = 0; select_record < RECORDS; select_record = select_record + 1) begin
       if (rec_commit[select_record]) begin
-        commit_row_data = commit_row_data | rec_row_data[select_record*ROW_BITS+:ROW_BITS];
-        commit_row_poison = commit_row_poison | rec_row_poison[select_record*ROW_WORDS+:ROW_WORDS];
-        commit_row_dirty = commit_row_dirty | rec_row_dirty[select_record*BANKS+:BANKS];
+        commit_row_dirty = commit_row_dirty | rec_row_dirty[select_record*ROW_WORDS+:ROW_WORDS];
         commit_key_session = commit_key_session | rec_key_session[select_record*SESSION_W+:SESSION_W];
         commit_key_clord = commit_key_clord | rec_key_clord[select_record*`PTR_CLORD_W+:`PTR_CLORD_W];
         commit_match = commit_match | rec_match[select_record*ROW_WAYS+:ROW_WAYS];
@@ -535,19 +562,23 @@ module ptr_ord #(
     end
   end
 
-  // Build its bucket writes
+  // Write its words in the following write cycle
   assign key_commit = read_cycle && commit_record_valid && (commit_record <= REC_AUX);
 
   ptr_ord_key_write #(
       .SESSION_W(SESSION_W),
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .BUCKET_W(BUCKET_W),
+      .RECORDS(RECORDS)
   ) u_key_write (
+      .clk(clk),
+      .rst_n(rst_n),
       .commit(key_commit),
+      .commit_record(commit_record),
       .commit_insert(commit_insert),
       .commit_slot(supply_slot),
       .commit_delete(commit_delete),
-      .row_data(commit_row_data),
-      .row_poison(commit_row_poison),
+      .bucket(rec_bucket[commit_record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
       .row_dirty(commit_row_dirty),
       .key_session(commit_key_session),
       .key_clord(commit_key_clord),
@@ -556,27 +587,17 @@ module ptr_ord #(
       .insert_index(commit_insert_index),
       .clear(commit_clear),
       .clear_way(commit_clear_way),
-      .update_en(key_update_en),
-      .update_data(key_update_data),
-      .update_poison(key_update_poison)
+      .rec_row_data(rec_row_data),
+      .write_en(key_write_en),
+      .write_bucket(key_write_bucket),
+      .write_data(key_write_data),
+      .write_insert(key_write_insert),
+      .write_insert_way(key_write_insert_way),
+      .write_session(key_write_session),
+      .write_clord(key_write_clord),
+      .write_slot(key_write_slot),
+      .write_empty(key_write_empty)
   );
-
-  // Write the committed buckets in the following write cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      key_write_en_reg <= {BANKS{1'b0}};
-    end else begin
-      key_write_en_reg <= key_update_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (key_commit) begin
-      key_write_bucket_reg <= rec_bucket[commit_record*BANKS*BUCKET_W+:BANKS*BUCKET_W];
-      key_write_data_reg   <= key_update_data;
-      key_write_poison_reg <= key_update_poison;
-    end
-  end
 
   // Report key table read errors
   ptr_ord_key_errors #(

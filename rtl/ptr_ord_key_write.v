@@ -1,23 +1,27 @@
-// Order key bucket write-back
+// Order key way write-back
 
 `include "ptr_defs.vh"
 
 module ptr_ord_key_write #(
     parameter SESSION_W = 10,
     parameter SLOT_W = 15,
+    parameter BUCKET_W = 12,
+    parameter RECORDS = 5,
     // Derived, never overridden
     parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
     parameter ROW_WORDS = 4 * 4 * 2
 ) (
+    input wire clk,
+    input wire rst_n,
     // Commit of one record's op, X2
     input wire commit,
+    input wire [2:0] commit_record,
     input wire commit_insert,
     input wire [SLOT_W-1:0] commit_slot,
     input wire commit_delete,
-    // Buckets and search results of the committing record
-    input wire [ROW_BITS-1:0] row_data,
-    input wire [ROW_WORDS-1:0] row_poison,
-    input wire [3:0] row_dirty,
+    // Search results of the committing record
+    input wire [4*BUCKET_W-1:0] bucket,
+    input wire [ROW_WORDS-1:0] row_dirty,
     input wire [SESSION_W-1:0] key_session,
     input wire [`PTR_CLORD_W-1:0] key_clord,
     input wire [15:0] match,
@@ -25,14 +29,21 @@ module ptr_ord_key_write #(
     input wire [3:0] insert_index,
     input wire clear,
     input wire [3:0] clear_way,
-    // Bucket writes
-    output wire [3:0] update_en,
-    output wire [ROW_BITS-1:0] update_data,
-    output wire [ROW_WORDS-1:0] update_poison
+    // Corrected words held by every record
+    input wire [RECORDS*ROW_BITS-1:0] rec_row_data,
+    // Word writes in the following write cycle, and the ways they fill or empty
+    output wire [ROW_WORDS-1:0] write_en,
+    output wire [4*BUCKET_W-1:0] write_bucket,
+    output wire [ROW_BITS-1:0] write_data,
+    output wire write_insert,
+    output wire [3:0] write_insert_way,
+    output wire [SESSION_W-1:0] write_session,
+    output wire [`PTR_CLORD_W-1:0] write_clord,
+    output wire [SLOT_W-1:0] write_slot,
+    output wire [15:0] write_empty
 );
 
-  localparam BANKS = 4;
-  localparam WAYS = 4;
+  localparam ROW_WAYS = 16;
   localparam WORD_W = `PTR_WORD_W;
   localparam WAY_BITS = 2 * WORD_W;
 
@@ -41,56 +52,102 @@ module ptr_ord_key_write #(
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
-  // Fields of a way, as the records keep them
-  localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
-  localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
-  localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
-  localparam [ROW_BITS-1:0] ROW_FIELDS = {(ROW_WORDS / 2) {WORD1_FIELDS, {WORD_W{1'b1}}}};
-
-  reg [BANKS-1:0] modified;
-  reg [ROW_BITS-1:0] update_data_value;
-  reg [ROW_WORDS-1:0] update_poison_value;
-  integer update_bank;
+  wire insert;
+  reg [ROW_WAYS-1:0] empty;
+  reg [ROW_WAYS-1:0] filled;
+  reg [ROW_WAYS-1:0] written;
+  wire [ROW_WORDS-1:0] update_en;
   integer update_way;
 
-  // Build the buckets to write back
+  reg [ROW_WORDS-1:0] write_en_reg;
+  reg [4*BUCKET_W-1:0] bucket_reg;
+  reg [2:0] record_reg;
+  reg insert_reg;
+  reg [3:0] insert_way_reg;
+  reg [SESSION_W-1:0] session_reg;
+  reg [`PTR_CLORD_W-1:0] clord_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [ROW_WAYS-1:0] empty_reg;
+
+  wire [ROW_BITS-1:0] held_data;
+  reg [WAY_BITS-1:0] entry;
+  reg [ROW_BITS-1:0] write_data_value;
+  integer data_way;
+
+  assign insert = commit_insert && insert_found;
+
+  // Empty the cleared and deleted ways, else fill the free one
   always @(*) begin
-    update_data_value = row_data;
-    update_poison_value = row_poison;
-    modified = {BANKS{1'b0}};
-
-    if (commit_insert && insert_found) begin
-      update_data_value[insert_index*WAY_BITS+:WORD_W] = key_clord;
-      update_data_value[insert_index*WAY_BITS+WORD_W+:WORD_W] = {WORD_W{1'b0}};
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SLOT_LSB+:SLOT_W] = commit_slot;
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_SESSION_LSB+:SESSION_W] = key_session;
-      update_data_value[insert_index*WAY_BITS+WORD_W+WAY_VALID_BIT] = 1'b1;
-      update_poison_value[2*insert_index+:2] = 2'b00;
-      modified[insert_index[3:2]] = 1'b1;
-    end
-
-    // A clear empties its way whatever it holds
-    if (clear) begin
-      update_data_value[clear_way*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
-      update_poison_value[2*clear_way+:2] = 2'b00;
-      modified[clear_way[3:2]] = 1'b1;
-    end
-
-    for (update_bank = 0; update_bank < BANKS; update_bank = update_bank + 1) begin
-      for (update_way = 0; update_way < WAYS; update_way = update_way + 1) begin
-        if (commit_delete && match[update_bank*WAYS+update_way]) begin
-          update_data_value[(update_bank*WAYS+update_way)*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
-          update_poison_value[2*(update_bank*WAYS+update_way)+:2] = 2'b00;
-          modified[update_bank] = 1'b1;
-        end
-      end
+    for (update_way = 0; update_way < ROW_WAYS; update_way = update_way + 1) begin
+      empty[update_way] = (clear && (clear_way == update_way[3:0])) || (commit_delete && match[update_way]);
+      filled[update_way] = !empty[update_way] && insert && (insert_index == update_way[3:0]);
+      written[update_way] = empty[update_way] || filled[update_way];
     end
   end
 
-  // Write the changed banks and those holding a corrected word
-  assign update_en = {BANKS{commit}} & (modified | row_dirty);
-  // Clear the other bits here as well, so that no register downstream keeps them
-  assign update_data = update_data_value & ROW_FIELDS;
-  assign update_poison = update_poison_value;
+  // Write every word of a changed way and every corrected word
+  genvar word;
+  generate
+    for (word = 0; word < ROW_WORDS; word = word + 1) begin : g_word
+      assign update_en[word] = commit && (written[word/2] || row_dirty[word]);
+    end
+  endgenerate
+
+  // Hold the commit for the write cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_en_reg <= {ROW_WORDS{1'b0}};
+      insert_reg   <= 1'b0;
+      empty_reg    <= {ROW_WAYS{1'b0}};
+    end else begin
+      write_en_reg <= update_en;
+      insert_reg   <= commit && |filled;
+      empty_reg    <= {ROW_WAYS{commit}} & empty;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit) begin
+      bucket_reg     <= bucket;
+      record_reg     <= commit_record;
+      insert_way_reg <= insert_index;
+      session_reg    <= key_session;
+      clord_reg      <= key_clord;
+      slot_reg       <= commit_slot;
+    end
+  end
+
+  // Read the corrected words of the committed record, which holds them
+  // until its next lookup loads, two cycles after this write at the earliest
+  assign held_data = rec_row_data[record_reg*ROW_BITS+:ROW_BITS];
+
+  // Build the new way
+  always @(*) begin
+    entry = {WAY_BITS{1'b0}};
+    entry[0+:WORD_W] = clord_reg;
+    entry[WORD_W+WAY_SLOT_LSB+:SLOT_W] = slot_reg;
+    entry[WORD_W+WAY_SESSION_LSB+:SESSION_W] = session_reg;
+    entry[WORD_W+WAY_VALID_BIT] = 1'b1;
+  end
+
+  // Write emptied ways as zero, the filled way as the new entry, and
+  // corrected words as held
+  always @(*) begin
+    for (data_way = 0; data_way < ROW_WAYS; data_way = data_way + 1) begin
+      write_data_value[data_way*WAY_BITS+:WAY_BITS] =
+          empty_reg[data_way] ? {WAY_BITS{1'b0}} :
+          (insert_reg && (insert_way_reg == data_way[3:0])) ? entry : held_data[data_way*WAY_BITS+:WAY_BITS];
+    end
+  end
+
+  assign write_en = write_en_reg;
+  assign write_bucket = bucket_reg;
+  assign write_data = write_data_value;
+  assign write_insert = insert_reg;
+  assign write_insert_way = insert_way_reg;
+  assign write_session = session_reg;
+  assign write_clord = clord_reg;
+  assign write_slot = slot_reg;
+  assign write_empty = empty_reg;
 
 endmodule

@@ -4,6 +4,8 @@
 
 module ptr_ord_keys #(
     parameter BUCKETS   = 4096,
+    parameter SESSION_W = 10,
+    parameter SLOT_W    = 15,
     // Derived, never overridden
     parameter BUCKET_W  = $clog2(BUCKETS),
     parameter ROW_BITS  = 4 * 4 * 2 * `PTR_WORD_W,
@@ -16,15 +18,21 @@ module ptr_ord_keys #(
     // Lookup of one bucket in every bank
     input wire read_en,
     input wire [4*BUCKET_W-1:0] read_bucket,
-    // Bucket writes, one bank each
-    input wire [3:0] write_en,
+    // Key searched in the read data, the cycle after read_en
+    input wire [SESSION_W-1:0] search_session,
+    input wire [`PTR_CLORD_W-1:0] search_clord,
+    // Word writes, one bucket per bank
+    input wire [ROW_WORDS-1:0] write_en,
     input wire [4*BUCKET_W-1:0] write_bucket,
     input wire [ROW_BITS-1:0] write_data,
-    input wire [ROW_WORDS-1:0] write_poison,
-    // Decoded read data, the cycle after read_en
+    // Decoded read data and its search, the cycle after read_en
     output wire [ROW_BITS-1:0] read_data,
     output wire [ROW_WORDS-1:0] read_single,
-    output wire [ROW_WORDS-1:0] read_double
+    output wire [ROW_WORDS-1:0] read_double,
+    output wire [15:0] read_match,
+    output wire [15:0] read_used,
+    output wire [15:0] read_maybe,
+    output wire [SLOT_W-1:0] read_slot
 );
 
   localparam BANKS = 4;
@@ -32,10 +40,24 @@ module ptr_ord_keys #(
   localparam CODE_W = `PTR_CODE_W;
   localparam BANK_WORDS = ROW_WORDS / BANKS;
   localparam BANK_CODE_BITS = BANK_WORDS * CODE_W;
+  localparam ROW_WAYS = ROW_WORDS / 2;
+  localparam WAY_BITS = 2 * WORD_W;
 
-  // A poisoned word is written with two check bits inverted, so it reads
-  // back as a double-bit error and stays poisoned.
-  localparam [CODE_W-1:0] POISON_FLIP = {{(CODE_W - WORD_W - 2) {1'b0}}, 2'b11, {WORD_W{1'b0}}};
+  // Second word of a way
+  localparam WAY_SLOT_LSB = 0;
+  localparam WAY_SESSION_LSB = 16;
+  localparam WAY_VALID_BIT = 31;
+
+  reg [ROW_WAYS-1:0] match_value;
+  reg [ROW_WAYS-1:0] used_value;
+  reg [ROW_WAYS-1:0] maybe_value;
+  reg [SLOT_W-1:0] slot_value;
+  reg [WORD_W-1:0] word0;
+  reg [WORD_W-1:0] word1;
+  reg poison0;
+  reg poison1;
+  reg session_equal;
+  integer search_way;
 
   genvar bank;
   genvar word;
@@ -43,8 +65,9 @@ module ptr_ord_keys #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [BANK_CODE_BITS-1:0] write_code;
       wire [BANK_CODE_BITS-1:0] read_code;
+      wire [BANK_WORDS-1:0] bank_write;
       wire ram_en;
-      wire ram_we;
+      wire [BANK_WORDS-1:0] ram_we;
       wire [BUCKET_W-1:0] ram_addr;
       wire [BANK_CODE_BITS-1:0] ram_wdata;
 
@@ -52,14 +75,10 @@ module ptr_ord_keys #(
       for (word = 0; word < BANK_WORDS; word = word + 1) begin : g_word
         localparam ROW_WORD = bank * BANK_WORDS + word;
 
-        wire [CODE_W-1:0] code;
-
         ptr_secded_enc u_enc (
             .data(write_data[ROW_WORD*WORD_W+:WORD_W]),
-            .code(code)
+            .code(write_code[word*CODE_W+:CODE_W])
         );
-
-        assign write_code[word*CODE_W+:CODE_W] = write_poison[ROW_WORD] ? (code ^ POISON_FLIP) : code;
 
         ptr_secded_dec u_dec (
             .code(read_code[word*CODE_W+:CODE_W]),
@@ -70,15 +89,19 @@ module ptr_ord_keys #(
       end
 
       // Sweep, write or read the bank
-      assign ram_en = init_write || write_en[bank] || read_en;
-      assign ram_we = init_write || write_en[bank];
+      // Each code word is one macro column with its own write enable, so a
+      // write touches only the words it names.
+      assign bank_write = write_en[bank*BANK_WORDS+:BANK_WORDS];
+      assign ram_en = init_write || |bank_write || read_en;
+      assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write;
       assign ram_addr = init_write ? init_index :
-          write_en[bank] ? write_bucket[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
+          |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
       assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} : write_code;
 
       ptr_ram #(
           .DEPTH(BUCKETS),
-          .WIDTH(BANK_CODE_BITS)
+          .WIDTH(BANK_CODE_BITS),
+          .WRITE_PARTS(BANK_WORDS)
       ) u_ram (
           .clk  (clk),
           .en   (ram_en),
@@ -89,5 +112,32 @@ module ptr_ord_keys #(
       );
     end
   endgenerate
+
+  // Search every way for the key and mark the used ways
+  always @(*) begin
+    slot_value = {SLOT_W{1'b0}};
+    for (search_way = ROW_WAYS - 1; search_way >= 0; search_way = search_way - 1) begin
+      word0 = read_data[search_way*WAY_BITS+:WORD_W];
+      word1 = read_data[search_way*WAY_BITS+WORD_W+:WORD_W];
+      poison0 = read_double[2*search_way];
+      poison1 = read_double[2*search_way+1];
+      session_equal = word1[WAY_VALID_BIT] && (word1[WAY_SESSION_LSB+:SESSION_W] == search_session);
+
+      match_value[search_way] = !poison0 && !poison1 && session_equal && (word0 == search_clord);
+      used_value[search_way] = poison1 || word1[WAY_VALID_BIT];
+
+      // A poisoned way could hold the key
+      maybe_value[search_way] = poison1 || (poison0 && session_equal);
+
+      if (match_value[search_way]) begin
+        slot_value = word1[WAY_SLOT_LSB+:SLOT_W];
+      end
+    end
+  end
+
+  assign read_match = match_value;
+  assign read_used = used_value;
+  assign read_maybe = maybe_value;
+  assign read_slot = slot_value;
 
 endmodule

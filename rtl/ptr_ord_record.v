@@ -19,15 +19,23 @@ module ptr_ord_record #(
     input wire [`PTR_CLORD_W-1:0] alloc_clord,
     input wire alloc_clear,
     input wire [3:0] alloc_way,
-    // Decoded key table data, the cycle after alloc
+    // Decoded key table data and its search, the cycle after alloc
     input wire [ROW_BITS-1:0] read_data,
     input wire [ROW_WORDS-1:0] read_single,
     input wire [ROW_WORDS-1:0] read_double,
+    input wire [15:0] read_match,
+    input wire [15:0] read_used,
+    input wire [15:0] read_maybe,
+    input wire [SLOT_W-1:0] read_slot,
     // Key table write in progress
-    input wire [3:0] write_en,
+    input wire [ROW_WORDS-1:0] write_en,
     input wire [4*BUCKET_W-1:0] write_bucket,
-    input wire [ROW_BITS-1:0] write_data,
-    input wire [ROW_WORDS-1:0] write_poison,
+    input wire write_insert,
+    input wire [3:0] write_insert_way,
+    input wire [SESSION_W-1:0] write_session,
+    input wire [`PTR_CLORD_W-1:0] write_clord,
+    input wire [SLOT_W-1:0] write_slot,
+    input wire [15:0] write_empty,
     // End of the owning op
     input wire release_record,
     // State and search results
@@ -44,10 +52,9 @@ module ptr_ord_record #(
     output wire [SLOT_W-1:0] way_slot,
     output wire way_lost,
     output wire way_poison,
-    // Held buckets and what a commit would change in them
+    // Corrected words still to be written back, and the search results
     output wire [ROW_BITS-1:0] row_data,
-    output wire [ROW_WORDS-1:0] row_poison,
-    output wire [3:0] row_dirty,
+    output wire [ROW_WORDS-1:0] row_dirty,
     output wire [SESSION_W-1:0] key_session,
     output wire [`PTR_CLORD_W-1:0] key_clord,
     output wire [15:0] match,
@@ -62,17 +69,15 @@ module ptr_ord_record #(
   localparam ROW_WAYS = BANKS * WAYS;
   localparam WORD_W = `PTR_WORD_W;
   localparam WAY_BITS = 2 * WORD_W;
-  localparam BUCKET_BITS = WAYS * WAY_BITS;
-  localparam BUCKET_WORDS = 2 * WAYS;
+  localparam BANK_WORDS = 2 * WAYS;
 
   // Second word of a way
   localparam WAY_SLOT_LSB = 0;
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
-  // Only the key, slot, session and valid bits of a way are ever read. The
-  // record keeps just those, so every word goes back with the other bits
-  // zero, including a poisoned word whose raw bits were not.
+  // Only the key, slot, session and valid bits of a way are ever read, so
+  // a corrected word is kept and written back with the other bits zero.
   localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
   localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
   localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
@@ -83,22 +88,38 @@ module ptr_ord_record #(
   reg [4*BUCKET_W-1:0] bucket_reg;
   reg [SESSION_W-1:0] session_reg;
   reg [`PTR_CLORD_W-1:0] clord_reg;
-  reg [ROW_BITS-1:0] data_reg;
-  reg [ROW_WORDS-1:0] poison_reg;
-  reg [BANKS-1:0] dirty_reg;
   reg clear_reg;
   reg [3:0] way_reg;
+  reg [ROW_BITS-1:0] data_reg;
+  reg [ROW_WORDS-1:0] dirty_reg;
+  reg [ROW_WAYS-1:0] match_reg;
+  reg [ROW_WAYS-1:0] used_reg;
+  reg [ROW_WAYS-1:0] maybe_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg way_valid_reg;
+  reg [SLOT_W-1:0] way_slot_reg;
+  reg [1:0] way_poison_reg;
 
   reg [BANKS-1:0] snoop;
-  reg [ROW_BITS-1:0] next_data;
-  wire [ROW_BITS-1:0] view_data;
-  reg [ROW_WORDS-1:0] view_poison;
+  reg [ROW_WORDS-1:0] word_snoop;
+  reg [ROW_WAYS-1:0] way_insert;
+  reg [ROW_WAYS-1:0] way_empty;
+  wire key_equal;
+  wire own_insert;
 
-  reg hit_value;
-  reg [SLOT_W-1:0] hit_slot_value;
-  reg maybe_value;
-  reg [ROW_WAYS-1:0] way_match;
-  reg [ROW_WAYS-1:0] way_used;
+  reg [ROW_WAYS-1:0] match_next;
+  reg [ROW_WAYS-1:0] used_next;
+  reg [ROW_WAYS-1:0] maybe_next;
+  wire [SLOT_W-1:0] slot_next;
+  wire [ROW_WORDS-1:0] dirty_next;
+  wire [WORD_W-1:0] read_word1;
+  wire way_valid_base;
+  wire [SLOT_W-1:0] way_slot_base;
+  wire [1:0] way_poison_base;
+  reg way_valid_next;
+  reg [SLOT_W-1:0] way_slot_next;
+  reg [1:0] way_poison_next;
+
   reg [2:0] bank_load[0:BANKS-1];
   reg [1:0] insert_bank;
   reg [1:0] insert_way;
@@ -107,81 +128,97 @@ module ptr_ord_record #(
   reg full_value;
 
   integer snoop_bank;
-  integer state_bank;
-  integer view_bank;
-  integer search_way;
+  integer snoop_way;
+  integer state_way;
   integer load_bank;
   integer load_way;
   integer free_way;
 
-  reg [WORD_W-1:0] word0;
-  reg [WORD_W-1:0] word1;
-  reg poison0;
-  reg poison1;
-  wire [WORD_W-1:0] clear_word1;
-  wire [1:0] clear_poison;
-
-  // Find writes that land on the held buckets this cycle
+  // Find the writes that land on the held buckets this cycle
   always @(*) begin
     for (snoop_bank = 0; snoop_bank < BANKS; snoop_bank = snoop_bank + 1) begin
-      snoop[snoop_bank] = busy_reg && write_en[snoop_bank] &&
+      snoop[snoop_bank] = busy_reg && |write_en[snoop_bank*BANK_WORDS+:BANK_WORDS] &&
           (write_bucket[snoop_bank*BUCKET_W+:BUCKET_W] == bucket_reg[snoop_bank*BUCKET_W+:BUCKET_W]);
+      word_snoop[snoop_bank*BANK_WORDS+:BANK_WORDS] =
+          write_en[snoop_bank*BANK_WORDS+:BANK_WORDS] & {BANK_WORDS{snoop[snoop_bank]}};
+    end
+    for (snoop_way = 0; snoop_way < ROW_WAYS; snoop_way = snoop_way + 1) begin
+      way_insert[snoop_way] = snoop[snoop_way/WAYS] && write_insert && (write_insert_way == snoop_way[3:0]);
+      way_empty[snoop_way]  = snoop[snoop_way/WAYS] && write_empty[snoop_way];
     end
   end
 
-  // Track lookup, load and snooped writes
+  assign key_equal  = (write_session == session_reg) && (write_clord == clord_reg);
+  assign own_insert = |way_insert && key_equal;
+
+  // Track lookup and load
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg  <= 1'b0;
       load_reg  <= 1'b0;
-      dirty_reg <= {BANKS{1'b0}};
       clear_reg <= 1'b0;
     end else begin
       if (alloc) begin
         busy_reg  <= 1'b1;
         load_reg  <= 1'b1;
-        dirty_reg <= {BANKS{1'b0}};
         clear_reg <= alloc_clear;
       end else begin
         load_reg <= 1'b0;
         if (release_record) begin
           busy_reg <= 1'b0;
         end
-        for (state_bank = 0; state_bank < BANKS; state_bank = state_bank + 1) begin
-          if (snoop[state_bank]) begin
-            dirty_reg[state_bank] <= 1'b0;
-          end else if (load_reg) begin
-            dirty_reg[state_bank] <= |read_single[state_bank*BUCKET_WORDS+:BUCKET_WORDS];
-          end
-        end
       end
     end
   end
 
-  // Take a snooped write, else the loaded buckets, else the held ones. The
-  // view shows the load in its own cycle, which no consumer samples, so the
-  // held contents need no multiplexer of their own.
+  // Apply a snooped write to the loaded or held search results. Ways that
+  // a write neither fills nor empties keep their state, because the words
+  // it rewrites there are corrected copies of what every record holds.
   always @(*) begin
-    for (view_bank = 0; view_bank < BANKS; view_bank = view_bank + 1) begin
-      if (snoop[view_bank]) begin
-        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = write_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
-        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
-            write_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
-      end else if (load_reg) begin
-        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = read_data[view_bank*BUCKET_BITS+:BUCKET_BITS];
-        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
-            read_double[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+    for (state_way = 0; state_way < ROW_WAYS; state_way = state_way + 1) begin
+      if (way_insert[state_way]) begin
+        match_next[state_way] = key_equal;
+        used_next[state_way]  = 1'b1;
+        maybe_next[state_way] = 1'b0;
+      end else if (way_empty[state_way]) begin
+        match_next[state_way] = 1'b0;
+        used_next[state_way]  = 1'b0;
+        maybe_next[state_way] = 1'b0;
       end else begin
-        next_data[view_bank*BUCKET_BITS+:BUCKET_BITS] = data_reg[view_bank*BUCKET_BITS+:BUCKET_BITS];
-        view_poison[view_bank*BUCKET_WORDS+:BUCKET_WORDS] =
-            poison_reg[view_bank*BUCKET_WORDS+:BUCKET_WORDS];
+        match_next[state_way] = load_reg ? read_match[state_way] : match_reg[state_way];
+        used_next[state_way]  = load_reg ? read_used[state_way] : used_reg[state_way];
+        maybe_next[state_way] = load_reg ? read_maybe[state_way] : maybe_reg[state_way];
       end
     end
   end
 
-  assign view_data = next_data & ROW_FIELDS;
+  // Keep the slot of the matching way only, because a key is held in at
+  // most one way
+  assign slot_next  = own_insert ? write_slot : load_reg ? read_slot : slot_reg;
+  assign dirty_next = (load_reg ? read_single : dirty_reg) & ~word_snoop;
 
-  // Hold the key, the buckets and their current contents
+  // Follow the way a clear names
+  assign read_word1 = read_data[way_reg*WAY_BITS+WORD_W+:WORD_W];
+  assign way_valid_base = load_reg ? read_word1[WAY_VALID_BIT] : way_valid_reg;
+  assign way_slot_base = load_reg ? read_word1[WAY_SLOT_LSB+:SLOT_W] : way_slot_reg;
+  assign way_poison_base = load_reg ? read_double[2*way_reg+:2] : way_poison_reg;
+
+  always @(*) begin
+    way_valid_next  = way_valid_base;
+    way_slot_next   = way_slot_base;
+    way_poison_next = way_poison_base;
+    if (way_insert[way_reg]) begin
+      way_valid_next  = 1'b1;
+      way_slot_next   = write_slot;
+      way_poison_next = 2'b00;
+    end else if (way_empty[way_reg]) begin
+      way_valid_next  = 1'b0;
+      way_slot_next   = {SLOT_W{1'b0}};
+      way_poison_next = 2'b00;
+    end
+  end
+
+  // Hold the key, the buckets and the search state
   always @(posedge clk) begin
     if (alloc) begin
       bucket_reg  <= alloc_bucket;
@@ -189,35 +226,17 @@ module ptr_ord_record #(
       clord_reg   <= alloc_clord;
       way_reg     <= alloc_way;
     end
-    data_reg   <= view_data;
-    poison_reg <= view_poison;
-  end
-
-  // Search every way for the key and count the used ways
-  always @(*) begin
-    hit_value = 1'b0;
-    hit_slot_value = {SLOT_W{1'b0}};
-    maybe_value = 1'b0;
-    for (search_way = ROW_WAYS - 1; search_way >= 0; search_way = search_way - 1) begin
-      word0 = view_data[search_way*WAY_BITS+:WORD_W];
-      word1 = view_data[search_way*WAY_BITS+WORD_W+:WORD_W];
-      poison0 = view_poison[2*search_way];
-      poison1 = view_poison[2*search_way+1];
-
-      way_match[search_way] = !poison0 && !poison1 && word1[WAY_VALID_BIT] &&
-          (word1[WAY_SESSION_LSB+:SESSION_W] == session_reg) && (word0 == clord_reg);
-      way_used[search_way] = poison1 || word1[WAY_VALID_BIT];
-
-      // A poisoned way could hold the key
-      if (poison1 || (poison0 && word1[WAY_VALID_BIT] && (word1[WAY_SESSION_LSB+:SESSION_W] == session_reg))) begin
-        maybe_value = 1'b1;
-      end
-
-      if (way_match[search_way]) begin
-        hit_value = 1'b1;
-        hit_slot_value = word1[WAY_SLOT_LSB+:SLOT_W];
-      end
+    if (load_reg) begin
+      data_reg <= read_data & ROW_FIELDS;
     end
+    dirty_reg      <= dirty_next;
+    match_reg      <= match_next;
+    used_reg       <= used_next;
+    maybe_reg      <= maybe_next;
+    slot_reg       <= slot_next;
+    way_valid_reg  <= way_valid_next;
+    way_slot_reg   <= way_slot_next;
+    way_poison_reg <= way_poison_next;
   end
 
   // Pick the least loaded bank and its first free way
@@ -230,7 +249,7 @@ module ptr_ord_record #(
     for (load_bank = 0; load_bank < BANKS; load_bank = load_bank + 1) begin
       bank_load[load_bank] = 3'd0;
       for (load_way = 0; load_way < WAYS; load_way = load_way + 1) begin
-        bank_load[load_bank] = bank_load[load_bank] + {2'd0, way_used[load_bank*WAYS+load_way]};
+        bank_load[load_bank] = bank_load[load_bank] + {2'd0, used_next[load_bank*WAYS+load_way]};
       end
       if (bank_load[load_bank] < least_load) begin
         least_load  = bank_load[load_bank];
@@ -239,7 +258,7 @@ module ptr_ord_record #(
       end
     end
     for (free_way = WAYS - 1; free_way >= 0; free_way = free_way - 1) begin
-      if (!way_used[{insert_bank, free_way[1:0]}]) begin
+      if (!used_next[{insert_bank, free_way[1:0]}]) begin
         insert_way = free_way[1:0];
         insert_found_value = 1'b1;
       end
@@ -247,36 +266,32 @@ module ptr_ord_record #(
   end
 
   assign busy = busy_reg;
-  assign hit = hit_value;
-  assign hit_slot = hit_slot_value;
-  assign maybe = maybe_value;
+  assign hit = |match_next;
+  assign hit_slot = hit ? slot_next : {SLOT_W{1'b0}};
+  assign maybe = |maybe_next;
   assign full = full_value;
   assign bucket = bucket_reg;
 
-  // Read the cleared way
-  assign clear_word1 = view_data[way_reg*WAY_BITS+WORD_W+:WORD_W];
-  assign clear_poison = view_poison[2*way_reg+:2];
-  assign way_valid = clear_word1[WAY_VALID_BIT];
-  assign way_slot = clear_word1[WAY_SLOT_LSB+:SLOT_W];
-  assign way_lost = clear_poison[1];
-  assign way_poison = |clear_poison;
+  assign way_valid = way_valid_next;
+  assign way_slot = way_slot_next;
+  assign way_lost = way_poison_next[1];
+  assign way_poison = |way_poison_next;
 
   // Report read errors of the banks that no write replaced
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_load
-      assign load_single[bank] = load_reg && !snoop[bank] && |read_single[bank*BUCKET_WORDS+:BUCKET_WORDS];
-      assign load_double[bank] = load_reg && !snoop[bank] && |read_double[bank*BUCKET_WORDS+:BUCKET_WORDS];
+      assign load_single[bank] = load_reg && !snoop[bank] && |read_single[bank*BANK_WORDS+:BANK_WORDS];
+      assign load_double[bank] = load_reg && !snoop[bank] && |read_double[bank*BANK_WORDS+:BANK_WORDS];
     end
   endgenerate
 
-  // Hand the buckets and the planned change to the shared write-back
-  assign row_data = view_data;
-  assign row_poison = view_poison;
+  // Hand the corrected words and the search results to the shared write-back
+  assign row_data = data_reg;
   assign row_dirty = dirty_reg;
   assign key_session = session_reg;
   assign key_clord = clord_reg;
-  assign match = way_match;
+  assign match = match_next;
   assign insert_found = insert_found_value;
   assign insert_index = {insert_bank, insert_way};
   assign clear = clear_reg;

@@ -3,12 +3,14 @@
 module ptr_ram #(
     parameter DEPTH = 2048,
     parameter WIDTH = 39,
+    // Equal slices of the word, each with its own write enable
+    parameter WRITE_PARTS = 1,
     // Derived from DEPTH and never overridden
     parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input wire clk,
     input wire en,
-    input wire we,
+    input wire [WRITE_PARTS-1:0] we,
     input wire [ADDR_WIDTH-1:0] addr,
     input wire [WIDTH-1:0] wdata,
     output wire [WIDTH-1:0] rdata
@@ -21,7 +23,6 @@ module ptr_ram #(
   // 4,096-bit flop limit.
   localparam SMALL_LIMIT = 1024;
   localparam FLOP_LIMIT = 4096;
-  localparam USE_FLOPS = (DEPTH * WIDTH <= SMALL_LIMIT) || (DEPTH > 256 && DEPTH * WIDTH <= FLOP_LIMIT);
 
   // Macro geometry
   // The 64-word arrays use fakeram7_64x21, which pads widths 39, 78 and 312
@@ -31,22 +32,38 @@ module ptr_ram #(
   localparam MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 256) ? 256 : 2048;
   localparam MACRO_WIDTH = (DEPTH <= 64) ? 21 : (DEPTH <= 256) ? 32 : 39;
   localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+  localparam PART_WIDTH = WIDTH / WRITE_PARTS;
+
+  // Slices that do not fill whole macro columns keep the array in flops,
+  // because the macros have no write mask
+  localparam USE_FLOPS = (DEPTH * WIDTH <= SMALL_LIMIT) || (DEPTH > 256 && DEPTH * WIDTH <= FLOP_LIMIT) ||
+      (WRITE_PARTS > 1 && PART_WIDTH % MACRO_WIDTH != 0);
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam PART_COLUMNS = (PART_WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+  wire write;
+
+  assign write = |we;
 
   generate
     if (USE_FLOPS) begin : g_flop
       // Keep the storage visible to testbench backdoor access
       reg [WIDTH-1:0] mem[0:DEPTH-1]  /*verilator public_flat_rw*/;
       reg [WIDTH-1:0] rdata_reg;
+      integer part;
 
-      // Write or read one word
+      // Write the enabled slices of one word, or read it
       always @(posedge clk) begin
         if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
+          if (write) begin
+            for (part = 0; part < WRITE_PARTS; part = part + 1) begin
+              if (we[part]) begin
+                mem[addr][part*PART_WIDTH+:PART_WIDTH] <= wdata[part*PART_WIDTH+:PART_WIDTH];
+              end
+            end
           end else begin
             rdata_reg <= mem[addr];
           end
@@ -86,6 +103,13 @@ module ptr_ram #(
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_col
           wire [MACRO_WIDTH-1:0] column_rdata;
+          wire column_write;
+          wire column_enable;
+
+          // Leave a column idle while others of its row are written, so
+          // that its output keeps the last read
+          assign column_write  = we[column/PART_COLUMNS];
+          assign column_enable = row_enable && (column_write || !write);
 
           assign row_rdata[row*PADDED_WIDTH+column*MACRO_WIDTH+:MACRO_WIDTH] = column_rdata;
 
@@ -96,28 +120,28 @@ module ptr_ram #(
             fakeram7_64x21 u_macro (
                 .rd_out (column_rdata),
                 .addr_in(macro_addr),
-                .we_in  (we),
+                .we_in  (column_write),
                 .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .clk    (clk),
-                .ce_in  (row_enable)
+                .ce_in  (column_enable)
             );
           end else if (MACRO_DEPTH == 256) begin : g_cell
             fakeram7_256x32 u_macro (
                 .rd_out (column_rdata),
                 .addr_in(macro_addr),
-                .we_in  (we),
+                .we_in  (column_write),
                 .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .clk    (clk),
-                .ce_in  (row_enable)
+                .ce_in  (column_enable)
             );
           end else begin : g_cell
             fakeram7_2048x39 u_macro (
                 .rd_out (column_rdata),
                 .addr_in(macro_addr),
-                .we_in  (we),
+                .we_in  (column_write),
                 .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .clk    (clk),
-                .ce_in  (row_enable)
+                .ce_in  (column_enable)
             );
           end
         end
@@ -125,7 +149,7 @@ module ptr_ram #(
 
       // Track the row of the last read
       always @(posedge clk) begin
-        if (en && !we) begin
+        if (en && !write) begin
           row_reg <= row_select;
         end
       end

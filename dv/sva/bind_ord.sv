@@ -22,7 +22,7 @@ bind ptr_ord ptr_ord_checker #(
     .rec_alloc(rec_alloc),
     .rec_busy(rec_busy),
     .rec_commit(rec_commit),
-    .key_write_en(key_write_en_reg),
+    .key_write_en(key_write_en),
     .match_valid(match_valid),
     .match_ready(match_ready),
     .mres_valid(mres_valid),
@@ -54,11 +54,13 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .clear(u_key_write.clear),
     .clear_way(u_key_write.clear_way),
     .insert_found(u_key_write.insert_found),
+    .insert_index(u_key_write.insert_index),
     .way_match(u_key_write.match),
-    .view_data(u_key_write.row_data),
-    .view_poison(u_key_write.row_poison),
-    .update_data(key_update_data),
-    .update_poison(key_update_poison)
+    .row_dirty(u_key_write.row_dirty),
+    .update_en(u_key_write.update_en),
+    .held_data(u_key_write.held_data),
+    .write_en(key_write_en),
+    .write_data(key_write_data)
 );
 
 bind ptr_ord_free ptr_free_props #(

@@ -22,7 +22,7 @@ module ptr_ord_checker #(
     input logic [RECORDS-1:0] rec_alloc,
     input logic [RECORDS-1:0] rec_busy,
     input logic [RECORDS-1:0] rec_commit,
-    input logic [3:0] key_write_en,
+    input logic [31:0] key_write_en,
     // Feedback match handshake
     input logic match_valid,
     input logic match_ready,
@@ -99,7 +99,7 @@ module ptr_ord_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (rec_commit & ~rec_busy) == '0);
 
   key_write_in_write_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) key_write_en != 4'b0000 |-> phase);
+  assert property (@(posedge clk) disable iff (!rst_n) key_write_en != '0 |-> phase);
 
   // Match results four cycles after the issue, and only then
   match_ready_with_valid :
@@ -162,28 +162,30 @@ module ptr_ord_key_write_checker #(
     input logic clear,
     input logic [3:0] clear_way,
     input logic insert_found,
+    input logic [3:0] insert_index,
     input logic [15:0] way_match,
-    input logic [ROW_BITS-1:0] view_data,
-    input logic [ROW_WORDS-1:0] view_poison,
-    input logic [ROW_BITS-1:0] update_data,
-    input logic [ROW_WORDS-1:0] update_poison
+    input logic [ROW_WORDS-1:0] row_dirty,
+    input logic [ROW_WORDS-1:0] update_en,
+    input logic [ROW_BITS-1:0] held_data,
+    input logic [ROW_WORDS-1:0] write_en,
+    input logic [ROW_BITS-1:0] write_data
 );
 
   localparam int WAYS = 16;
   localparam int WAY_BITS = 64;
-  localparam int VALID_BIT = 63;
 
-  logic [WAYS-1:0] way_kept;
-  logic [WAYS-1:0] way_was_free;
+  logic [WAYS-1:0] way_changed;
+  logic [WAYS-1:0] way_inserted;
   logic [WAYS-1:0] way_cleared;
+  logic [WAYS-1:0] way_kept;
 
-  // A way may change only if it was free or held the deleted key
+  // A write either changes a way or rewrites its corrected words as held
   always_comb begin
+    way_inserted = commit_insert ? WAYS'(1) << insert_index : '0;
     way_cleared = clear ? WAYS'(1) << clear_way : '0;
     for (int way = 0; way < WAYS; way++) begin
-      way_was_free[way] = !view_data[way*WAY_BITS+VALID_BIT] && !view_poison[2*way+1];
-      way_kept[way] = (update_data[way*WAY_BITS+:WAY_BITS] == view_data[way*WAY_BITS+:WAY_BITS]) &&
-          (update_poison[2*way+:2] == view_poison[2*way+:2]);
+      way_changed[way] = |(update_en[2*way+:2] & ~row_dirty[2*way+:2]);
+      way_kept[way] = write_data[way*WAY_BITS+:WAY_BITS] == held_data[way*WAY_BITS+:WAY_BITS];
     end
   end
 
@@ -197,11 +199,12 @@ module ptr_ord_key_write_checker #(
   // A clear empties its way with good check bits and changes nothing else
   clear_empties_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && clear |-> update_data[clear_way*WAY_BITS+:WAY_BITS] == '0 && update_poison[2*clear_way+:2] == '0);
+      commit && clear |=> write_en[2*$past(clear_way)+:2] == 2'b11 &&
+      write_data[$past(clear_way)*WAY_BITS+:WAY_BITS] == '0);
 
   clear_only_its_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && clear |-> !commit_insert && !commit_delete && (~way_kept & ~way_cleared) == '0);
+      commit && clear |-> !commit_insert && !commit_delete && (way_changed & ~way_cleared) == '0);
 
   // A delete removes exactly the one way of its key
   delete_finds_one_way :
@@ -211,6 +214,11 @@ module ptr_ord_key_write_checker #(
 
   only_free_or_deleted_ways_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> (~way_kept & ~way_was_free & ~way_cleared & ~(commit_delete ? way_match : '0)) == '0);
+      commit |-> (way_changed & ~way_inserted & ~way_cleared & ~(commit_delete ? way_match : '0)) == '0);
+
+  // Corrected words go back exactly as the record holds them
+  unchanged_ways_as_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && !clear && !commit_insert && !commit_delete |=> &way_kept);
 
 endmodule
