@@ -61,7 +61,7 @@ module ptr_ord_key_write #(
 
   reg [ROW_WORDS-1:0] write_en_reg;
   reg [4*BUCKET_W-1:0] bucket_reg;
-  reg [2:0] record_reg;
+  reg [RECORDS-1:0] record_reg;
   reg insert_reg;
   reg [3:0] insert_way_reg;
   reg [SESSION_W-1:0] session_reg;
@@ -69,7 +69,8 @@ module ptr_ord_key_write #(
   reg [SLOT_W-1:0] slot_reg;
   reg [ROW_WAYS-1:0] empty_reg;
 
-  wire [ROW_BITS-1:0] held_data;
+  reg [ROW_BITS-1:0] held_data;
+  integer held_record;
   reg [WAY_BITS-1:0] entry;
   reg [ROW_BITS-1:0] write_data_value;
   integer data_way;
@@ -109,7 +110,7 @@ module ptr_ord_key_write #(
   always @(posedge clk) begin
     if (commit) begin
       bucket_reg     <= bucket;
-      record_reg     <= commit_record;
+      record_reg     <= {{(RECORDS - 1) {1'b0}}, 1'b1} << commit_record;
       insert_way_reg <= insert_index;
       session_reg    <= key_session;
       clord_reg      <= key_clord;
@@ -119,7 +120,14 @@ module ptr_ord_key_write #(
 
   // Read the corrected words of the committed record, which holds them
   // until its next lookup loads, two cycles after this write at the earliest
-  assign held_data = rec_row_data[record_reg*ROW_BITS+:ROW_BITS];
+  always @(*) begin
+    held_data = {ROW_BITS{1'b0}};
+    for (held_record = 0; held_record < RECORDS; held_record = held_record + 1) begin
+      if (record_reg[held_record]) begin
+        held_data = held_data | rec_row_data[held_record*ROW_BITS+:ROW_BITS];
+      end
+    end
+  end
 
   // Build the new way
   always @(*) begin
