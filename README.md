@@ -108,7 +108,7 @@ Other targets run outside CI:
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ref` 36,284 and 46 macros, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_ref` 36,284 and 46, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
@@ -170,16 +170,30 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   `ptr_ref_table`, so the slack points at clock skew between the flops and
   the 46 macros rather than at a port budget. The cause has not been
   traced.
-- `ptr_exp` (66,513 cells) and `ptr_ord` (77,808 cells) are still well
-  past 40,000 cells at the minimum sizes (`make gls`, its synthesis step)
+- `ptr_exp` (66,513 cells, `make gls`, its synthesis step) and `ptr_ord`
+  (59,980 cells and 51 macros synthesized alone, 74,899 before its key
+  records were reduced) are still past 40,000 cells at the minimum sizes
   and have not been laid out. In `ptr_exp`, the 64 SECDED decoders (about
   15,000 cells) are needed because every word of both position sets is checked,
   counted and written back, and the rest of the position table is three
   copies of both sets and 56 write encoders. Per-way RAMs with write
   enables would remove most of that, but would change how corrected words
-  are written back. In `ptr_ord`, the five key records (about 8,500 cells
-  each) still hold whole buckets, because a bank is one RAM word with no write
-  mask. No size below the minimum has been tried.
+  are written back. In `ptr_ord`, every key word now has its own write
+  enable and a record keeps per-way search state rather than whole
+  buckets, but each of the five records still holds the 816 field bits of
+  the words its lookup may have corrected, because a corrected word goes
+  back whole when the record commits. Synthesized with its submodules
+  kept, `ptr_ord` has 74,512 cells (93,741 before): each record about
+  4,600 (8,453 before), the key table with its SECDED coders and search
+  14,171, the data-table pipeline 12,679, the six fault queues 7,904 and
+  the key write-back stage 6,144. The `make gls` and `make synth` figures
+  above were taken before that change. No size below the minimum has been
+  tried.
+- Order key write-back: a key word that turns bad between the lookups of
+  two records on the same bucket is seen only by the second, and is
+  written back when that record commits. The first record's writes leave
+  it as it is, where they used to rewrite the whole bucket, so a lookup in
+  between counts the error again.
 - Earlier layout attempts found three paths that crossed units in one
   cycle or drove a macro straight from a port, and each is now fixed in
   the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
