@@ -70,9 +70,11 @@ Units
        start, counters, ``irq``
 
 Shared modules: ``ptr_ram`` (one-port RAM wrapper on flops or ASAP7 SRAM
-macros, chosen by size as in Tables), ``ptr_regfile`` (two-port register file
-with a registered read, one ``fakeregfile_64x64`` at 64 words of 64 bits and
-flops at any other size), ``ptr_secded_enc`` and ``ptr_secded_dec``
+macros, chosen by size as in Tables), ``ptr_ram_ways`` (one ``ptr_ram`` per
+way behind a shared address, each way with its own enable and write enable),
+``ptr_regfile`` (two-port register file with a registered read, one
+``fakeregfile_64x64`` at 64 words of 64 bits and flops at any other size),
+``ptr_secded_enc`` and ``ptr_secded_dec``
 (Hsiao 39,32), ``ptr_fifo``, ``ptr_skid``, ``ptr_mul32`` (32x32, three
 stages), ``ptr_framer`` and ``ptr_seq_engine`` (the sequence tables' port,
 host access and scrub).
@@ -383,11 +385,11 @@ youngest matching forwarding register, else the corrected SRAM word. The
 poison bit of the chosen source travels with the value, and only a restore
 clears it.
 
-In ``ptr_exp`` the op issued four cycles before writes in the younger op's
-read-data cycle, and the younger op takes the written value in that cycle,
-in place of the SRAM word, into the register that holds its decoded words. A
-register that only one cycle reads then loads in every cycle, without an
-enable. These are the decoded words, which only the merge reads, the X1
+In the exposure table the op issued four cycles before writes in the younger
+op's read-data cycle, and the younger op takes the written value in that
+cycle, in place of the SRAM word, into the register that holds its decoded
+words. A register that only one cycle reads then loads in every cycle,
+without an enable. These are the decoded words, which only the merge reads, the X1
 results, which only X2 reads, the write-back value, which only the write
 cycle reads, and the host response, whose outputs are zero outside its
 cycle. Neither pipeline carries the host data of a write or restore.
@@ -419,6 +421,31 @@ showed that an exchange cancelling an order on its own while the gate's
 cancel was in flight leads to an exchange reject that matches nothing; the
 cancel-ack's kind byte now tells the two apart. It leaves out sequence
 numbers, fills at a price other than the order's, and more than one key.
+
+The position table keeps each way of a bank in its own ``ptr_ram`` under one
+``ptr_ram_ways``, so that a write touches only the ways that must change.
+An op writes its target way when it applies, and every other way whose read
+corrected a word or found a new uncorrectable one, with the value as read.
+Every way it leaves alone already holds what a full write-back would store.
+The merge therefore forwards single ways rather than whole sets. The key
+words and poison of every way come from the SRAM set, except the target way
+of the op at X2 when that op applies, and the target way that the op four
+cycles older has just written, which both come from that op's new way. Only
+the SRAM fields go through the wide select of the hit way, and a hit on a
+forwarded way takes that way's fields. Three copies without enables carry
+the SRAM sets from the merge to the write cycle. The new way is held from X2
+until the merge of the op four cycles younger. The init sweep writes the
+new-way path into every way with its data cleared.
+
+A corrected way is written in the op's own write cycle, at the address of
+its own set, so it never meets another op's update. It is skipped when
+one of the two ops ahead has written that way since the read, because the
+SRAM then holds the newer value. The checker asserts that every corrected
+way written matches the value that the last op left
+(``position_clean_write_current``). A bit flip that lands between an op's
+read and its write on the same set stays in the SRAM unless that op writes
+the way, and the next read of the set corrects and counts it. The Murphi
+model forwards whole entries, so it does not cover this scheme.
 
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
@@ -649,14 +676,16 @@ Backdoor paths
 --------------
 
 Tests plant ECC errors by flipping bits of stored code words. Every table is
-a ``ptr_ram`` whose word holds its 39-bit code words side by side, column
+a ``ptr_ram`` (the position table a ``ptr_ram_ways``) whose word holds its
+39-bit code words side by side, column
 ``C`` in bits ``39C + 38`` to ``39C``. A flop-built ``ptr_ram`` keeps word
 ``A`` in ``<ram>.g_flop.mem[A]``. A macro-built one with macros of ``D``
 words and ``W`` bits keeps bit ``B`` of word ``A`` in bit ``B % W`` of
 ``<ram>.g_macro.g_row[A / D].g_col[B / W].g_cell.u_macro.mem[A % D]``, and
 the pad bits above the top of the word are zero. The testbenches reach every
 RAM through ``dv/common/ram_backdoor.py``, which reads the geometry from the
-build. Bits 31:0 of a code word are the data and bits 38:32 the check bits.
+build and presents the ways of a ``ptr_ram_ways`` side by side as one word.
+Bits 31:0 of a code word are the data and bits 38:32 the check bits.
 The RAMs under ``ptr_top``:
 
 .. list-table::
@@ -679,8 +708,9 @@ The RAMs under ``ptr_top``:
      - ``u_exp.u_exposure.u_ram``
      - Account; eight columns in the order of the table window
    * - Position
-     - ``u_exp.u_position.g_bank[b].u_ram``
-     - Set; column ``7 × way + word``
+     - ``u_exp.u_position.g_bank[b].u_ram``, a ``ptr_ram_ways`` with way
+       ``w`` in ``.g_way[w].u_ram``
+     - Set; column ``7 × way + word`` across the ways
    * - Order data
      - ``u_ord.u_pipe.u_ram``
      - Data slot; one column per word

@@ -2,6 +2,7 @@
 rtl/ptr_secded_enc.v
 rtl/ptr_secded_dec.v
 rtl/ptr_ram.v
+rtl/ptr_ram_ways.v
 rtl/ptr_regfile.v
 rtl/ptr_fifo.v
 rtl/ptr_skid.v

@@ -188,6 +188,7 @@ module ptr_exp_position #(
 
   // Decoded SRAM sets of both banks
   reg [BANKS*BANK_W-1:0] d_ways_reg;
+  reg [ALL_WAYS-1:0] d_dirty_reg;
   reg [ALL_WAYS-1:0] d_single_reg;
   reg [ALL_WAYS*WAY_WORDS-1:0] d_single_words_reg;
   reg [ALL_WAYS-1:0] d_double_reg;
@@ -195,7 +196,7 @@ module ptr_exp_position #(
   reg [BANKS-1:0] forward_x2_reg;
   reg [BANKS-1:0] forward_write_reg;
 
-  // Merged sets, lookup result and op fields at X1 and X2
+  // Lookup result and op fields at X1 and X2
   reg x_reserve_reg;
   reg x_increase_reg;
   reg x_release_reg;
@@ -207,7 +208,7 @@ module ptr_exp_position #(
   reg [ACC_W-1:0] x_delta_reg;
   reg [FIELD_W-1:0] x_thr_reg;
   reg [BANKS*SET_W-1:0] x_set_reg;
-  reg [BANKS*BANK_W-1:0] x_ways_reg;
+  reg [ALL_WAYS-1:0] x_clean_reg;
   reg [ALL_WAYS-1:0] x_target_way_reg;
   reg x_found_reg;
   reg x_full_reg;
@@ -220,9 +221,16 @@ module ptr_exp_position #(
   reg n_restore_ok_reg;
   reg n_tracked_reg;
 
-  // Write-back sets
+  // SRAM sets carried to the write cycle
+  reg [BANKS*BANK_W-1:0] x_ways_reg;
+  reg [BANKS*BANK_W-1:0] n_ways_reg;
   reg [BANKS*BANK_W-1:0] w_ways_reg;
+
+  // Write-back ways
   reg [BANKS*SET_W-1:0] w_set_reg;
+  reg [WAY_W-1:0] w_new_reg;
+  reg [ALL_WAYS-1:0] w_apply_reg;
+  reg [ALL_WAYS-1:0] w_clean_reg;
 
   // Snapshot tracker
   reg tracker_active_reg;
@@ -242,11 +250,13 @@ module ptr_exp_position #(
 
   wire [MIX_W-1:0] mix_input;
   wire [BANKS*SET_W-1:0] issue_set;
-  wire ram_en;
-  wire ram_we;
+  wire ram_read;
+  wire [ALL_WAYS-1:0] ram_en;
+  wire [ALL_WAYS-1:0] ram_we;
   wire [BANKS*RAM_W-1:0] ram_rdata;
   wire [BANKS*RAM_W-1:0] ram_wdata;
-  wire [BANKS*BANK_W-1:0] write_ways;
+  wire [ALL_WAYS-1:0] write_new;
+  wire [WAY_W-1:0] write_new_way;
 
   wire [BANKS*BANK_W-1:0] read_ways;
   wire [ALL_WAYS-1:0] read_single;
@@ -255,7 +265,10 @@ module ptr_exp_position #(
   wire [ALL_WAYS-1:0] read_key_bad;
   wire [ALL_WAYS-1:0] read_unowned;
 
-  wire [BANKS*BANK_W-1:0] merged_ways;
+  wire [ALL_WAYS-1:0] forward_new;
+  wire [ALL_WAYS-1:0] forward_written;
+  wire [ALL_WAYS*KEY_W-1:0] merged_keys;
+  wire [ALL_WAYS-1:0] merged_poison;
   wire [BANKS-1:0] merged_from_sram;
   wire [BANKS-1:0] write_match;
   wire [KEY_MATCH_W-1:0] lookup_key;
@@ -297,7 +310,6 @@ module ptr_exp_position #(
   wire new_poison;
   wire new_keep;
   wire [WAY_W-1:0] new_way;
-  wire [BANKS*BANK_W-1:0] result_ways;
 
   genvar bank;
   genvar way;
@@ -333,9 +345,13 @@ module ptr_exp_position #(
     end
   endgenerate
 
-  // Read in issue cycles, write back in write cycles
-  assign ram_en = !init_done_reg || issue_valid || s5_valid_reg;
-  assign ram_we = !init_done_reg || s5_valid_reg;
+  // Read every way in issue cycles, write back the changed ways in write cycles
+  // A way is written when its op changed it, or when its read corrected or
+  // poisoned a word and no later write has replaced it. Every other way
+  // already holds exactly what a full write-back would store.
+  assign ram_read = !init_done_reg || issue_valid;
+  assign ram_we = {ALL_WAYS{!init_done_reg}} | ({ALL_WAYS{s5_valid_reg}} & (w_apply_reg | w_clean_reg));
+  assign ram_en = {ALL_WAYS{ram_read}} | ram_we;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
@@ -344,13 +360,14 @@ module ptr_exp_position #(
       assign ram_addr = !init_done_reg ? init_index_reg :
           (s5_valid_reg ? w_set_reg[bank*SET_W+:SET_W] : issue_set[bank*SET_W+:SET_W]);
 
-      ptr_ram #(
+      ptr_ram_ways #(
           .DEPTH(SETS),
-          .WIDTH(RAM_W)
+          .WAYS(WAYS),
+          .WAY_WIDTH(WAY_WORDS * `PTR_CODE_W)
       ) u_ram (
           .clk(clk),
-          .en(ram_en),
-          .we(ram_we),
+          .en(ram_en[bank*WAYS+:WAYS]),
+          .we(ram_we[bank*WAYS+:WAYS]),
           .addr(ram_addr),
           .wdata(ram_wdata[bank*RAM_W+:RAM_W]),
           .rdata(ram_rdata[bank*RAM_W+:RAM_W])
@@ -358,10 +375,11 @@ module ptr_exp_position #(
     end
   endgenerate
 
-  // Clear the write data during the sweep
-  // Zero data encodes as the zero code word, so the gate sits before the
-  // encoders, where the words are narrower.
-  assign write_ways = init_done_reg ? w_ways_reg : {(BANKS * BANK_W) {1'b0}};
+  // Pick the new way or the carried SRAM way for each write
+  // The sweep writes the new way into every way with its data cleared, and
+  // zero data encodes as the zero code word.
+  assign write_new = {ALL_WAYS{!init_done_reg}} | w_apply_reg;
+  assign write_new_way = init_done_reg ? w_new_reg : {WAY_W{1'b0}};
 
   // Encode and decode every way
   generate
@@ -369,6 +387,7 @@ module ptr_exp_position #(
       localparam RAM_BASE = way * WAY_WORDS * `PTR_CODE_W;
       localparam WAY_BASE = way * WAY_W;
 
+      wire [WAY_W-1:0] write_way;
       wire [WAY_WORDS-1:0] single_error;
       wire [WAY_WORDS-1:0] double_error;
       wire key_marked;
@@ -378,17 +397,19 @@ module ptr_exp_position #(
       wire [`PTR_CODE_W-1:0] key_recode;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      assign write_way = write_new[way] ? write_new_way : w_ways_reg[WAY_BASE+:WAY_W];
+
       for (word = 0; word < WAY_WORDS; word = word + 1) begin : g_word
         wire [`PTR_CODE_W-1:0] code;
         wire [CHECK_W-1:0] mark;
 
         ptr_secded_enc u_enc (
-            .data(write_ways[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
+            .data(write_way[word*`PTR_WORD_W+:`PTR_WORD_W]),
             .code(code)
         );
 
         if (word == 0) begin : g_mark
-          assign mark = write_ways[WAY_BASE+POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
+          assign mark = write_way[POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
         end else begin : g_plain
           assign mark = {CHECK_W{1'b0}};
         end
@@ -476,28 +497,42 @@ module ptr_exp_position #(
         end
       end
 
-      // Take the set being written in place of the SRAM set
-      // The op four slots older writes its set in this cycle, so it is taken
-      // here, and the write-back register is read in no later cycle.
-      always @(posedge clk) begin
-        d_ways_reg[bank*BANK_W+:BANK_W] <= write_match[bank] ? w_ways_reg[bank*BANK_W+:BANK_W] :
-            read_ways[bank*BANK_W+:BANK_W];
-      end
-
-      // Merge the result of the op at X2 over the registered set
-      assign merged_ways[bank*BANK_W+:BANK_W] = forward_x2_reg[bank] ? result_ways[bank*BANK_W+:BANK_W] :
-          d_ways_reg[bank*BANK_W+:BANK_W];
       assign merged_from_sram[bank] = !forward_x2_reg[bank] && !forward_write_reg[bank];
     end
   endgenerate
 
-  // Register the error flags in every cycle
+  // Register the decoded sets and their flags in every cycle
+  // Only the merge reads the decoded sets, and the copies behind them carry
+  // the SRAM sets to the write cycle.
   always @(posedge clk) begin
+    d_ways_reg <= read_ways;
+    d_dirty_reg <= read_single | read_double;
     d_single_reg <= read_single;
     d_single_words_reg <= read_single_words;
     d_double_reg <= read_double;
     d_unowned_reg <= read_unowned;
   end
+
+  // Find the ways that older ops have written since the read
+  // Only an applied op changes its target way, and every other way of its
+  // set reads back as it wrote it. The op at X2 writes after this op's read,
+  // and the op four cycles older has just written. Its new way is still held
+  // in the write-back register.
+  assign forward_new = {{WAYS{forward_x2_reg[1]}}, {WAYS{forward_x2_reg[0]}}} & x_target_way_reg &
+      {ALL_WAYS{apply}};
+  assign forward_written = {{WAYS{forward_write_reg[1]}}, {WAYS{forward_write_reg[0]}}} & w_apply_reg;
+
+  // Merge the key words and poison of every way
+  generate
+    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
+      localparam WAY_BASE = way * WAY_W;
+
+      assign merged_keys[way*KEY_W+:KEY_W] = forward_new[way] ? new_way[KEY_W-1:0] :
+          (forward_written[way] ? w_new_reg[KEY_W-1:0] : d_ways_reg[WAY_BASE+:KEY_W]);
+      assign merged_poison[way] = forward_new[way] ? new_way[POISON_BIT] :
+          (forward_written[way] ? w_new_reg[POISON_BIT] : d_ways_reg[WAY_BASE+POISON_BIT]);
+    end
+  endgenerate
 
   // Look the key up in the merged sets
   assign lookup_key = {
@@ -509,11 +544,11 @@ module ptr_exp_position #(
 
   generate
     for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_lookup
-      localparam WAY_BASE = way * WAY_W;
+      localparam KEY_BASE = way * KEY_W;
 
-      assign way_hit[way] = re_keyed_reg && merged_ways[WAY_BASE+KEY_VALID_BIT] &&
-          (merged_ways[WAY_BASE+:KEY_MATCH_W] == lookup_key);
-      assign way_occupied[way] = merged_ways[WAY_BASE+KEY_VALID_BIT] || merged_ways[WAY_BASE+POISON_BIT];
+      assign way_hit[way] = re_keyed_reg && merged_keys[KEY_BASE+KEY_VALID_BIT] &&
+          (merged_keys[KEY_BASE+:KEY_MATCH_W] == lookup_key);
+      assign way_occupied[way] = merged_keys[KEY_BASE+KEY_VALID_BIT] || merged_poison[way];
     end
   endgenerate
 
@@ -530,23 +565,23 @@ module ptr_exp_position #(
   assign lookup_found = |way_hit;
 
   // Select the fields of the hit way, zero for a new key
+  // A way that an older op has written takes its fields from that op's new
+  // way, so only the SRAM fields go through the wide select.
   reg [FIELDS_W-1:0] target_fields;
-  reg target_poison;
   integer select_index;
 
   always @(*) begin
     target_fields = {FIELDS_W{1'b0}};
-    target_poison = 1'b0;
     for (select_index = 0; select_index < ALL_WAYS; select_index = select_index + 1) begin
       if (hit_first[select_index]) begin
-        target_fields = target_fields | merged_ways[select_index*WAY_W+KEY_W+:FIELDS_W];
-        target_poison = target_poison | merged_ways[select_index*WAY_W+POISON_BIT];
+        target_fields = target_fields | d_ways_reg[select_index*WAY_W+KEY_W+:FIELDS_W];
       end
     end
   end
 
-  assign lookup_target = target_fields;
-  assign lookup_target_poison = target_poison;
+  assign lookup_target = (|(hit_first & forward_new)) ? new_way[KEY_W+:FIELDS_W] :
+      ((|(hit_first & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] : target_fields);
+  assign lookup_target_poison = |(hit_first & merged_poison);
 
   // Form the signed delta of the op
   assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
@@ -566,7 +601,7 @@ module ptr_exp_position #(
       x_delta_reg <= merged_delta;
       x_thr_reg <= re_thr_reg;
       x_set_reg <= re_set_reg;
-      x_ways_reg <= merged_ways;
+      x_clean_reg <= d_dirty_reg & ~(forward_new | forward_written);
       x_target_way_reg <= lookup_found ? hit_first : alloc_way;
       x_found_reg <= lookup_found;
       x_full_reg <= lookup_full;
@@ -738,18 +773,23 @@ module ptr_exp_position #(
   assign new_keep = (|n_fields_reg) || new_poison || (n_tracked_reg && !x_host_restore);
   assign new_way = {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)};
 
-  generate
-    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_result
-      assign result_ways[way*WAY_W+:WAY_W] = (apply && x_target_way_reg[way]) ? new_way : x_ways_reg[way*WAY_W+:WAY_W];
-    end
-  endgenerate
-
-  // Load the write-back sets in every cycle
-  // Only the write cycle reads them, so only the set index needs an enable.
+  // Carry the SRAM sets in every cycle
+  // Only the write cycle reads the last copy, so none needs an enable.
   always @(posedge clk) begin
-    w_ways_reg <= result_ways;
+    x_ways_reg <= d_ways_reg;
+    n_ways_reg <= x_ways_reg;
+    w_ways_reg <= n_ways_reg;
+  end
+
+  // Hold the write-back way until the next op reaches X2
+  // The merge of the op four cycles younger reads it in the cycle after the
+  // write.
+  always @(posedge clk) begin
     if (s4_valid_reg) begin
       w_set_reg <= x_set_reg;
+      w_new_reg <= new_way;
+      w_apply_reg <= apply ? x_target_way_reg : {ALL_WAYS{1'b0}};
+      w_clean_reg <= x_clean_reg;
     end
   end
 

@@ -1,7 +1,10 @@
-"""Backdoor access to the stored words of one ptr_ram."""
+"""Backdoor access to the stored words of one ptr_ram or ptr_ram_ways."""
 
 from cocotb.handle import Immediate
 from cocotb.types import LogicArray
+
+# Every table word is 32 data bits and seven check bits
+CODE_BITS = 39
 
 
 class RamBackdoor:
@@ -91,6 +94,37 @@ class RamBackdoor:
         return RamField(self, address, low, count)
 
 
+class WaysBackdoor(RamBackdoor):
+    """Reads and writes the words of a ptr_ram_ways as if its ways were one RAM side by side.
+
+    Way W is the ptr_ram at g_way[W].u_ram. Each way holds whole code words
+    and its pad bits are fewer than one code word, so way W starts at bit
+    W times the code words of one way.
+    """
+
+    def __init__(self, ram):
+        self.ram = ram
+        self.ways = [RamBackdoor(ram.g_way[index].u_ram)
+                     for index in range(self._count(lambda n: ram.g_way[n].u_ram))]
+        self.way_width = self.ways[0].width // CODE_BITS * CODE_BITS
+        self.depth = self.ways[0].depth
+        self.width = len(self.ways) * self.way_width
+
+    def read_bits(self, address, low, count):
+        value = 0
+        for index in range(low // self.way_width, (low + count - 1) // self.way_width + 1):
+            value |= self.ways[index].read_bits(address, 0, self.way_width) << (index * self.way_width)
+        return value >> low & ((1 << count) - 1)
+
+    def write_bits(self, address, low, count, value):
+        for index in range(low // self.way_width, (low + count - 1) // self.way_width + 1):
+            base = index * self.way_width
+            part_low = max(low, base)
+            part_high = min(low + count, base + self.way_width)
+            part = value >> (part_low - low) & ((1 << (part_high - part_low)) - 1)
+            self.ways[index].write_bits(address, part_low - base, part_high - part_low, part)
+
+
 class RamField:
     """A bit field of one word, read and written through .value like a signal handle."""
 
@@ -110,12 +144,17 @@ class RamField:
         self.backdoor.write_bits(self.address, self.low, self.count, int(bits))
 
 
-# One backdoor per ptr_ram, so that each tiling is probed once
+# One backdoor per RAM, so that each tiling is probed once
 _backdoors = {}
 
 
 def ram_backdoor(ram):
     path = ram._path
     if path not in _backdoors:
-        _backdoors[path] = RamBackdoor(ram)
+        try:
+            ram.g_way
+        except AttributeError:
+            _backdoors[path] = RamBackdoor(ram)
+        else:
+            _backdoors[path] = WaysBackdoor(ram)
     return _backdoors[path]

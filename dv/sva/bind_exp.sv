@@ -56,8 +56,18 @@ bind ptr_exp ptr_exp_checker #(
     .position_new_double({|u_position.d_double_reg[7:4], |u_position.d_double_reg[3:0]}),
     .position_merge_set(u_position.re_set_reg),
     .position_set(u_position.x_set_reg),
-    .position_ways(u_position.x_ways_reg),
-    .position_result(u_position.result_ways)
+    .position_sram_ways(u_position.d_ways_reg),
+    .position_forward_new(u_position.forward_new),
+    .position_forward_written(u_position.forward_written),
+    .position_new_way(u_position.new_way),
+    .position_held_way(u_position.w_new_reg),
+    .position_target_way(u_position.x_target_way_reg),
+    .position_apply(u_position.apply),
+    .position_s5_valid(u_position.s5_valid_reg),
+    .position_write_set(u_position.w_set_reg),
+    .position_write_ways(u_position.w_ways_reg),
+    .position_write_clean(u_position.w_clean_reg),
+    .position_write_apply(u_position.w_apply_reg)
 );
 
 bind ptr_exp_exposure ptr_exposure_props #(

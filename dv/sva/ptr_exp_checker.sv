@@ -60,11 +60,22 @@ module ptr_exp_checker #(
     input logic [1:0] position_new_double,
     input logic [2*SET_W-1:0] position_merge_set,
     input logic [2*SET_W-1:0] position_set,
-    input logic [2*BANK_W-1:0] position_ways,
-    input logic [2*BANK_W-1:0] position_result
+    input logic [2*BANK_W-1:0] position_sram_ways,
+    input logic [7:0] position_forward_new,
+    input logic [7:0] position_forward_written,
+    input logic [BANK_W/4-1:0] position_new_way,
+    input logic [BANK_W/4-1:0] position_held_way,
+    input logic [7:0] position_target_way,
+    input logic position_apply,
+    input logic position_s5_valid,
+    input logic [2*SET_W-1:0] position_write_set,
+    input logic [2*BANK_W-1:0] position_write_ways,
+    input logic [7:0] position_write_clean,
+    input logic [7:0] position_write_apply
 );
 
   localparam int WATCH_W = $clog2(WATCH);
+  localparam int WAY_W = BANK_W / 4;
 
   logic [WATCH_W-1:0] exposure_merge_slot;
   logic [WATCH_W-1:0] exposure_slot;
@@ -75,6 +86,9 @@ module ptr_exp_checker #(
   logic exposure_skip[WATCH];
   logic [BANK_W-1:0] position_model[2][WATCH];
   logic position_skip[2][WATCH];
+  logic [2*BANK_W-1:0] position_merged;
+  logic [2*BANK_W-1:0] position_ways;
+  logic [2*BANK_W-1:0] position_result;
   logic host_outstanding;
   logic [2:0] order_history;
 
@@ -156,6 +170,29 @@ module ptr_exp_checker #(
       {inc_ready, rel_ready, host_rsp_valid, fault[FAULT_VALID]}
   ));
 
+  // Rebuild the merged position sets
+  // The pipeline merges only key words and the hit way's fields, so the
+  // whole sets are rebuilt here from the SRAM sets and the forwarded ways.
+  always_comb begin
+    for (int way = 0; way < 8; way++) begin
+      position_merged[way*WAY_W+:WAY_W] = position_forward_new[way] ? position_new_way :
+          (position_forward_written[way] ? position_held_way : position_sram_ways[way*WAY_W+:WAY_W]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (position_s2_valid) begin
+      position_ways <= position_merged;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < 8; way++) begin
+      position_result[way*WAY_W+:WAY_W] = (position_apply && position_target_way[way]) ? position_new_way :
+          position_ways[way*WAY_W+:WAY_W];
+    end
+  end
+
   // Index the watched entries
   assign exposure_merge_slot = exposure_merge_account[WATCH_W-1:0];
   assign exposure_slot = exposure_account[WATCH_W-1:0];
@@ -216,6 +253,22 @@ module ptr_exp_checker #(
       !position_skip[1][position_slot[1]] |->
       position_ways[2*BANK_W-1:BANK_W] == position_model[1][position_slot[1]]);
 
+  // A corrected way is written back with the value the last op left
+  // The write-back skips ways that an older op wrote after the read, so the
+  // value written must still be the current one.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_clean
+    for (genvar way = 0; way < 4; way++) begin : g_way
+      localparam int INDEX = bank * 4 + way;
+
+      position_clean_write_current :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          position_s5_valid && position_write_clean[INDEX] && !position_write_apply[INDEX] &&
+          32'(position_write_set[bank*SET_W+:SET_W]) < WATCH |->
+          position_write_ways[INDEX*WAY_W+:WAY_W] ==
+          position_model[bank][position_write_set[bank*SET_W+:WATCH_W]][way*WAY_W+:WAY_W]);
+    end
+  end
+
   // Cover a fill increase and a new order on one account together
   localparam logic [1:0] OPK_NEW = 2'd1;
 
@@ -237,5 +290,9 @@ module ptr_exp_checker #(
   position_forward_from_write :
   cover property (@(posedge clk)
       rst_n && position_s2_valid && |(position_forward_write & ~position_forward_x2));
+
+  // Cover a corrected position way written back
+  position_corrected_write :
+  cover property (@(posedge clk) rst_n && position_s5_valid && |(position_write_clean & ~position_write_apply));
 
 endmodule

@@ -12,6 +12,7 @@ SOURCES = [
     RTL / "ptr_secded_enc.v",
     RTL / "ptr_secded_dec.v",
     RTL / "ptr_ram.v",
+    RTL / "ptr_ram_ways.v",
     RTL / "ptr_exp_exposure.v",
     RTL / "ptr_exp_position.v",
     RTL / "ptr_exp.v",

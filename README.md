@@ -170,16 +170,21 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   `ptr_ref_table`, so the slack points at clock skew between the flops and
   the 46 macros rather than at a port budget. The cause has not been
   traced.
-- `ptr_exp` (66,513 cells) and `ptr_ord` (77,808 cells) are still well
-  past 40,000 cells at the minimum sizes (`make gls`, its synthesis step)
-  and have not been laid out. In `ptr_exp`, the 64 SECDED decoders (about
-  15,000 cells) are needed because every word of both position sets is checked,
-  counted and written back, and the rest of the position table is three
-  copies of both sets and 56 write encoders. Per-way RAMs with write
-  enables would remove most of that, but would change how corrected words
-  are written back. In `ptr_ord`, the five key records (about 8,500 cells
-  each) still hold whole buckets, because a bank is one RAM word with no write
-  mask. No size below the minimum has been tried.
+- `ptr_exp` and `ptr_ord` (77,808 cells) are still well past 40,000 cells
+  at the minimum sizes (`make gls`, its synthesis step) and have not been
+  laid out. `ptr_exp` was 66,513 cells there. Its position table now keeps
+  each way in its own RAM, writes only the ways an op changed or corrected,
+  and forwards single ways, and the flow's `synth` step of `ptr_exp` alone
+  (`DESIGN_NAME=ptr_exp`) went from 66,162 to 57,437 cells, and the
+  position table from 70 to 72 macros.
+  What is left of the position table is needed while every word of both
+  sets is checked, counted and written back by every op: 56 decoders
+  (about 13,300 cells), 56 write encoders (about 4,000) and four copies of
+  both sets that carry the words as read to the write cycle (7,200 flops).
+  The exposure table is about 14,000 cells. In `ptr_ord`, the five key
+  records (about 8,500 cells each) still hold whole buckets, because a bank
+  is one RAM word with no write mask. No size below the minimum has been
+  tried.
 - Earlier layout attempts found three paths that crossed units in one
   cycle or drove a macro straight from a port, and each is now fixed in
   the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
