@@ -623,6 +623,58 @@ way.
        idle ``TBL_STATUS`` read, and every message kind must show both. The
        model applies the clear at the point the outcome gives and checks the
        answers, faults and exposure that follow
+   * - ``key_single_neighbours[min]``
+     - The 18 orders of ``full_bucket_reject`` fill one key's buckets, the
+       order in way 1 of its bank 0 bucket is cancelled, and the key then
+       goes into that way and out again three times. Before each round a
+       single-bit error is planted in another way of the bucket. A placement
+       reads it with a partial fill of a third way matched 2 cycles before,
+       2 after or 4 after its ``c12``, and a delete (the key's cancel-ack)
+       is matched at those offsets from a duplicate new order that reads the
+       bucket. The corrupted word must read back corrected, way 1 must hold
+       the key or be empty as the round gives, no other way may change, and
+       each error must add 1 or 2 to ``CNT_ECC_SINGLE`` with no fault
+   * - ``key_single_count_once[min]``
+     - A single-bit error in one way of a full bucket read by a duplicate
+       new order and a partial fill matched 2 cycles after and before its
+       ``c12``. Each error must add exactly 1 to ``CNT_ECC_SINGLE``. Marked
+       as an expected failure (see Known issues in the README)
+   * - ``key_double_neighbours[min]``
+     - A double-bit error in the slot word of one way of a full bucket, read
+       by a cancel of that way's order while the cancel-ack of another order
+       of the bucket is matched 2 cycles after the cancel's ``c12``. The
+       cancel gets table error, the global scope goes into reject-new
+       within 16 cycles, every log entry names table 11 and the bucket, the
+       other order's way is emptied and no other way changes
+   * - ``key_scrub_neighbours[min]``
+     - After the scrubber's period is measured on a single-bit error in one
+       way of the bucket, the key of ``key_single_neighbours`` is placed and
+       deleted with its table op from 14 cycles before to 2 cycles after
+       the scrubber's rewrite of that way, with the error planted 40 cycles
+       ahead. The checks are those of ``key_single_neighbours``
+   * - ``position_single_neighbours[min]``
+     - Resting buys on 200 positions find two accounts' positions in one set.
+       Six single-bit errors are planted in the key, executed net, open buy
+       and open sell words of either position, each read by an order on the
+       first position while a fill on the same or the other position has its
+       increase 2 cycles before, 2 after or 4 after the order's ``c12``.
+       Only the two ways may change, a key word must read back corrected,
+       every value must match the model, and ``CNT_ECC_SINGLE`` must rise by
+       exactly one per error with no fault
+   * - ``position_double_neighbours[min]``
+     - A double-bit error in the open buy word of one position of a shared
+       set, read by an order on it while a fill on the other account's
+       position increases 2 cycles after the order's ``c12``. The order gets
+       table error, only its account goes into reject-new within 16
+       cycles, every log entry names table 4 and the account, only the two
+       ways change, and the fill is applied. A host write then clears the
+       poison
+   * - ``position_scrub_neighbours[min]``
+     - A single-bit error in the key word of one position of a shared set,
+       planted 30 cycles before the scrubber's rewrite of that set, while a
+       fill on the other position increases from 14 cycles before to 2
+       cycles after the rewrite. Only the filled way may change and
+       ``CNT_ECC_SINGLE`` must rise by exactly one
 
 Coverage
 --------

@@ -189,6 +189,7 @@ class FaultPlan:
         self.slack = {}
         self.poisoned = {}
         self.instrument_errors = {}
+        self.position_errors = {}
         self.reference_errors = {}
         self.age_timeout = False
         self.live_snapshots = False
@@ -291,6 +292,11 @@ class FaultModel(PtrModel):
                 continue
             if end is not None and c0 + 48 > end:
                 return [msg.TABLE_ERROR] + reasons
+            return [msg.TABLE_ERROR]
+
+        # Reject on a poisoned position entry, read in c12, until the host rewrites it
+        window = self.plan.position_errors.get((account, message.instrument))
+        if window is not None and c0 + 12 >= window[0] and (window[1] is None or c0 <= window[1]):
             return [msg.TABLE_ERROR]
 
         # Reject on an instrument entry with a double-bit error, read in c3, later rewritten as disabled

@@ -41,6 +41,14 @@ CASES = [
     ("corner_tests", "seq_error_generated_cancel", "min", None, False),
     ("corner_tests", "seq_error_poisoned_session", "min", None, False),
     ("corner_tests", "clear_way_race", "min", None, False),
+    ("way_tests", "key_single_neighbours", "min", None, False),
+    ("way_tests", "key_single_count_once", "min",
+     "a single-bit error in an order-key way read by two table ops up to 10 cycles apart is counted twice", False),
+    ("way_tests", "key_double_neighbours", "min", None, False),
+    ("way_tests", "position_single_neighbours", "min", None, False),
+    ("way_tests", "position_double_neighbours", "min", None, False),
+    ("way_tests", "position_scrub_neighbours", "min", None, False),
+    ("way_tests", "key_scrub_neighbours", "min", None, False),
     ("fault_tests", "scrub_period", "max", None, True),
 ]
 

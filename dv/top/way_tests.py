@@ -1,0 +1,747 @@
+"""Table errors beside updates of the same bucket or position set."""
+
+import cocotb
+
+from corner_tests import match_cycle
+from fault_tests import (
+    CAUSE_UNCORRECTABLE,
+    CODE_BITS,
+    CODE_MASK,
+    DATA_MASK,
+    Backdoor,
+    Checks,
+    FaultPlan,
+    changed_ways,
+    counter_address,
+    even,
+    first_beat,
+    increase_cycle,
+    key_image,
+    key_ram,
+    plant,
+    position_ram,
+    read_log,
+    reject_new_address,
+    scrub_fix,
+    wait_outcomes,
+)
+from harness import Instrument, TestbenchError, bring_up, build_sizes, standard_config
+from model import messages as msg
+from order_tests import check_ways, full_bucket_plan, way_names
+from traffic import Client, Exchange, ExchangeOrder
+
+# Code words of one position way: key, executed net, open buy, open sell
+POSITION_WAY_WORDS = 7
+POSITION_KEY_VALID = 1 << 31
+NET_LOW, OPEN_BUY_LOW, OPEN_SELL_LOW = 1, 3, 5
+
+# First beat of a feedback frame, counted from an order's c0, whose table op
+# falls the given number of cycles after the order's c12
+MATCH_START = {-4: -2, -2: 0, 2: 2, 4: 6}
+INCREASE_START = {-4: 0, -2: 2, 2: 6, 4: 8}
+
+
+async def counters(tb, names=("CNT_ECC_SINGLE", "CNT_ECC_DOUBLE", "CNT_FAULTS")):
+    return {name: await tb.read(counter_address(name)) for name in names}
+
+
+def status_reads(tb, start):
+    return [(r.cycle, r.data >> 3 & 1) for r in tb.epoch.apb
+            if not r.write and r.addr == msg.REG_STATUS and r.cycle >= start]
+
+
+async def poll_until(tb, addresses, until):
+    while tb.cycle < until:
+        for address in addresses:
+            await tb.read(address)
+
+
+# Order-key buckets
+
+
+def key_cell(bank, bucket, column):
+    """RAM, address and code word that hold word column of a key bucket, as key_image numbers them."""
+    return key_ram(bank), bucket, column
+
+
+def way_words(image, bank, bucket, way):
+    return [image[(bank, bucket, 2 * way + word)] for word in range(2)]
+
+
+class FullBucket:
+    """Every way of the target's four candidate buckets taken and acknowledged."""
+
+    async def fill(self, tb, checks, backdoor, client, exchange):
+        num_sessions, num_instruments, num_orders = build_sizes()
+        self.target, fillers, places, _, _, _ = full_bucket_plan(num_sessions, num_instruments, num_orders, tb.log)
+        names = way_names(places, num_orders)
+
+        # Enter the fillers and check each key against the placement rule
+        empty = key_image(tb, backdoor)
+        sent = {key: client.send(client.new(key[0], 1, msg.BUY, 100, 10, clord=key[1])) for key in fillers}
+        await tb.drain()
+        self.image = key_image(tb, backdoor)
+        check_ways(tb, checks, "filling orders", empty, self.image, places)
+
+        # Acknowledge every filler
+        self.books = {key: ExchangeOrder(message) for key, message in sent.items()}
+        for book in self.books.values():
+            exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+        await tb.drain()
+
+        # Name the ways of the bank 0 bucket
+        self.bank = 0
+        self.bucket = next(bucket for bank, bucket, _ in names if bank == self.bank
+                           and all((bank, bucket, way) in names for way in range(msg.KEY_WAYS)))
+        self.index = self.bank * num_orders // 8 + self.bucket
+        self.keys = [names[(self.bank, self.bucket, way)] for way in range(msg.KEY_WAYS)]
+        self.empty_words = way_words(empty, self.bank, self.bucket, 0)
+        tb.log.info("bucket %d/%d holds %s; target %d/%d", self.bank, self.bucket,
+                    ", ".join(f"way {way} {key[0]}/{key[1]}" for way, key in enumerate(self.keys)), *self.target)
+
+    def clord_word(self, way):
+        """Which of a way's two words holds its client order ID."""
+        words = way_words(self.image, self.bank, self.bucket, way)
+        return next(word for word in range(2) if words[word] & DATA_MASK == self.keys[way][1])
+
+
+async def start_pair(tb, client, exchange, message, feedback, feedback_start):
+    """Send an order and a feedback frame that start a fixed number of cycles apart on a quiet gate."""
+    c0 = even(tb.cycle + 40)
+    order_task = cocotb.start_soon(client.send_at(message, c0))
+    feedback_task = cocotb.start_soon(tb.send_feedback_at(feedback.encode(), c0 + feedback_start))
+    exchange.sent += 1
+    return c0, order_task, feedback_task
+
+
+@cocotb.test()
+async def key_single_neighbours(dut):
+    num_sessions, _, _ = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=121)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    full = FullBucket()
+    await full.fill(tb, checks, backdoor, client, exchange)
+    bank, bucket, middle = full.bank, full.bucket, 1
+    target = full.target
+    start = await counters(tb)
+
+    # Free the middle way with a cancel and its cancel-ack
+    freed = full.keys[middle]
+    client.send(client.cancel(*freed))
+    await tb.drain()
+    exchange.send(exchange.feedback(msg.CANCEL_ACK, full.books[freed], kind=msg.KIND_CANCEL))
+    await tb.drain()
+    image = key_image(tb, backdoor)
+    checks.expect(way_words(image, bank, bucket, middle) == full.empty_words,
+                  f"way {middle} of bucket {bucket} not empty after the cancel-ack")
+
+    # Alternate placing the target into the freed way and deleting it again,
+    # with an error in another way of the bucket read next to each update
+    rounds = [
+        ("place", 2, "clord", 2),
+        ("delete", 0, "slot", 2),
+        ("place", 2, "slot", -2),
+        ("delete", 3, "clord", -2),
+        ("place", 0, "clord", 4),
+        ("delete", 2, "clord", 4),
+    ]
+    target_book = None
+    fills = {}
+    rises = []
+    for number, (kind, way, word_name, offset) in enumerate(rounds):
+        counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
+        clord_word = full.clord_word(way)
+        column = 2 * way + (clord_word if word_name == "clord" else 1 - clord_word)
+        before = key_image(tb, backdoor)
+        since = tb.cycle
+
+        # Place the target, with a partial fill of another order of the bucket read beside it
+        if kind == "place":
+            reader = client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1])
+            other = next(key for index, key in enumerate(full.keys) if index not in (middle, way))
+            fills[other] = fills.get(other, 0) + 1
+            feedback = exchange.feedback(msg.FILL, full.books[other], price=100, quantity=1)
+            wanted = "forward"
+
+        # Delete the target with its cancel-ack beside a duplicate of the order in the error's way
+        else:
+            client.send(client.cancel(*target))
+            await tb.drain()
+            since = tb.cycle
+            reader = client.new(full.keys[way][0], 1, msg.BUY, 100, 10, clord=full.keys[way][1])
+            feedback = exchange.feedback(msg.CANCEL_ACK, target_book, kind=msg.KIND_CANCEL)
+            wanted = msg.DUPLICATE_ID
+        c0, order_task, feedback_task = await start_pair(tb, client, exchange, reader, feedback,
+                                                         MATCH_START[offset])
+        await first_beat(tb, "s_ord", reader.session)
+        planted = await plant(tb, backdoor, f"way {way} {word_name} word", *key_cell(bank, bucket, column),
+                              [tb.rng.randrange(CODE_BITS)])
+        plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        await order_task
+        await feedback_task
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        await tb.drain()
+
+        # Check the outcome, the write-back and that only the middle way changed
+        frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
+        after = key_image(tb, backdoor)
+        stored = after[(bank, bucket, column)]
+        ways = changed_ways(before, after)
+        middle_words = way_words(after, bank, bucket, middle)
+        rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
+        tb.log.info("round %d, %s: order c0 %d gave %s; feedback f0 %d, match cycle %d (c12 %+d); "
+                    "error in way %d column %d planted in cycle %d; key ways changed %s; CNT_ECC_SINGLE rose by %d",
+                    number, kind, c0, msg.reason_name(result) if isinstance(result, int) else result, frame.first,
+                    match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, way, column, planted.cycle, ways,
+                    rises[-1])
+        checks.expect(rises[-1] in (1, 2), f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error")
+        checks.expect(result == wanted, f"round {number}: order gave {result}, expected {wanted}")
+        checks.expect(stored == planted.original, f"round {number}: way {way} column {column} stores "
+                      f"0x{stored:010x}, expected the corrected 0x{planted.original:010x}")
+        checks.expect(ways == [(bank, bucket, middle)],
+                      f"round {number}: key ways {ways} changed, expected only {bank}/{bucket}/{middle}")
+        if kind == "place":
+            checks.expect(target[1] in [word & DATA_MASK for word in middle_words],
+                          f"round {number}: way {middle} holds {[hex(w) for w in middle_words]}, not the target")
+            target_book = ExchangeOrder(reader)
+            exchange.send(exchange.feedback(msg.ACK, target_book, kind=msg.KIND_NEW))
+            await tb.drain()
+        else:
+            checks.expect(middle_words == full.empty_words,
+                          f"round {number}: way {middle} holds {[hex(w) for w in middle_words]} after the delete")
+
+    # Check that the errors raised no fault
+    end = await counters(tb)
+    totals = {name: end[name] - start[name] for name in end}
+    status = await tb.read(msg.REG_STATUS)
+    tb.log.info("%d rounds; counters rose by %s; partial fills %s", len(rounds), totals, fills)
+    checks.expect(totals == {"CNT_ECC_SINGLE": sum(rises), "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
+                  f"counters rose by {totals} for {len(rounds)} single-bit errors")
+    checks.expect(not status & msg.STATUS_GLOBAL_REJECT_NEW, "global reject-new set by single-bit errors")
+
+    # Two reads close together can each count the error, which key_single_count_once covers
+    plan.allow("CNT_ECC_SINGLE", len(rounds))
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def key_single_count_once(dut):
+    num_sessions, _, _ = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=126)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    full = FullBucket()
+    await full.fill(tb, checks, backdoor, client, exchange)
+    bank, bucket = full.bank, full.bucket
+    column = 2 * 2 + full.clord_word(2)
+
+    # Read the bucket with a duplicate of way 0's order and a partial fill of way 3's order two cycles apart.
+    # The design counts each error twice here, so test_faults.py registers this test as an expected failure.
+    for offset in (2, -2):
+        counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
+        since = tb.cycle
+        reader = client.new(full.keys[0][0], 1, msg.BUY, 100, 10, clord=full.keys[0][1])
+        fill = exchange.feedback(msg.FILL, full.books[full.keys[3]], price=100, quantity=1)
+        c0, order_task, fill_task = await start_pair(tb, client, exchange, reader, fill, MATCH_START[offset])
+        await first_beat(tb, "s_ord", reader.session)
+        planted = await plant(tb, backdoor, "way 2 client order ID word", *key_cell(bank, bucket, column),
+                              [tb.rng.randrange(CODE_BITS)])
+        plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        await order_task
+        await fill_task
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        await tb.drain()
+        frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
+        rise = await tb.read(counter_address("CNT_ECC_SINGLE")) - counted
+        stored = backdoor.peek(*key_cell(bank, bucket, column))
+        tb.log.info("order c0 %d gave %s; fill match cycle %d (c12 %+d); CNT_ECC_SINGLE rose by %d; "
+                    "word written back %s", c0, msg.reason_name(result) if isinstance(result, int) else result,
+                    match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, rise, stored == planted.original)
+        checks.expect(stored == planted.original, f"fill at c12 {offset:+d}: way 2 not written back")
+        checks.expect(rise == 1, f"fill at c12 {offset:+d}: CNT_ECC_SINGLE rose by {rise} for one error")
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def key_double_neighbours(dut):
+    num_sessions, _, _ = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=122)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    full = FullBucket()
+    await full.fill(tb, checks, backdoor, client, exchange)
+    bank, bucket, middle = full.bank, full.bucket, 1
+    deleted = full.keys[middle]
+
+    # Poison the slot word of a way whose client order ID no other way of the bucket shares
+    way = next(way for way in (2, 0, 3)
+               if all(full.keys[way][1] != key[1] for index, key in enumerate(full.keys) if index != way))
+    poisoned = full.keys[way]
+    column = 2 * way + 1 - full.clord_word(way)
+    client.send(client.cancel(*deleted))
+    await tb.drain()
+    start = await counters(tb)
+    before = key_image(tb, backdoor)
+
+    # Cancel the poisoned way's order while the cancel-ack of the middle way's order lands two cycles later
+    since = tb.cycle
+    reader = client.cancel(*poisoned)
+    feedback = exchange.feedback(msg.CANCEL_ACK, full.books[deleted], kind=msg.KIND_CANCEL)
+    c0, order_task, feedback_task = await start_pair(tb, client, exchange, reader, feedback, MATCH_START[2])
+    await first_beat(tb, "s_ord", reader.session)
+    planted = await plant(tb, backdoor, f"way {way} slot word", *key_cell(bank, bucket, column), [3, 17])
+    plan.at(planted.cycle, lambda board: board.model.plant_key_error(full.index, way, slot_readable=False))
+
+    # Poll STATUS from c12 on, because the scoreboard takes the order's checks in that cycle
+    await tb.wait_cycle(c0 + 12)
+    polling = cocotb.start_soon(poll_until(tb, [msg.REG_STATUS], c0 + 80))
+    await order_task
+    await feedback_task
+    await polling
+    result = (await wait_outcomes(tb, [reader], since))[0]
+    await tb.drain()
+
+    # Check the reject, the global scope and the log
+    frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
+    set_at = next((cycle for cycle, bit in status_reads(tb, planted.cycle) if bit), None)
+    tb.log.info("cancel c0 %d gave %s; cancel-ack match cycle %d (c12 %+d); global reject-new first read set "
+                "in cycle %s", c0, msg.reason_name(result) if isinstance(result, int) else result,
+                match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, set_at)
+    checks.expect(result == msg.TABLE_ERROR, f"cancel of the poisoned way's order gave {result}")
+    checks.expect(set_at is not None and set_at <= c0 + 12 + 16,
+                  f"global reject-new first read set in cycle {set_at}, c12 was {c0 + 12}")
+    entries = await read_log(tb)
+    found = [entry[:5] for entry in entries]
+    checks.expect((CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1, 0, full.index) in found,
+                  f"log entries {found}, expected cause 0x02 table 11 global 1 entry {full.index}")
+    checks.expect(all(entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == full.index
+                      for entry in entries), f"log entries {found} name another table or entry")
+
+    # Check that the middle way was emptied and no other way changed
+    after = key_image(tb, backdoor)
+    ways = [place for place in changed_ways(before, after) if place != (bank, bucket, way)]
+    poisoned_words = way_words(after, bank, bucket, way)
+    tb.log.info("key ways changed besides the poisoned one: %s; poisoned way now %s (planted %s)", ways,
+                [hex(word) for word in poisoned_words],
+                [hex(word) for word in way_words(before, bank, bucket, way)])
+    checks.expect(ways == [(bank, bucket, middle)], f"key ways {ways} changed, expected only the middle way")
+    checks.expect(way_words(after, bank, bucket, middle) == full.empty_words,
+                  "middle way not empty after its order's cancel-ack")
+    end = await counters(tb)
+    rises = {name: end[name] - start[name] for name in end}
+    tb.log.info("counters rose by %s", rises)
+    checks.expect(rises["CNT_ECC_SINGLE"] == 0, f"CNT_ECC_SINGLE rose by {rises['CNT_ECC_SINGLE']}")
+    checks.expect(rises["CNT_ECC_DOUBLE"] >= 1, "CNT_ECC_DOUBLE did not rise")
+
+    # Send the target, which is rejected in global reject-new and takes no way
+    since = tb.cycle
+    again = client.send(client.new(full.target[0], 1, msg.BUY, 100, 10, clord=full.target[1]))
+    result = (await wait_outcomes(tb, [again], since))[0]
+    await tb.drain()
+    tb.log.info("target order after the error gave %s", msg.reason_name(result)
+                if isinstance(result, int) else result)
+    checks.expect(result in (msg.TABLE_ERROR, msg.REJECT_NEW), f"target order in global reject-new gave {result}")
+    checks.expect(changed_ways(after, key_image(tb, backdoor)) == [], "rejected target order changed a key way")
+    plan.allow("CNT_ECC_DOUBLE", 8)
+    plan.allow("CNT_FAULTS", 8)
+    plan.allow("ERRLOG_STATUS", 8)
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+# Position sets
+
+
+def position_rams(tb, backdoor):
+    """(RAM, sets, ways) of each position bank."""
+    rams = []
+    for bank in range(2):
+        path = position_ram(bank)
+        ways = backdoor.columns(path) // POSITION_WAY_WORDS
+        rams.append((path, tb.num_instruments // (2 * ways), ways))
+    return rams
+
+
+def position_image(tb, backdoor):
+    """Every stored code word of the position table, by (RAM, set, column)."""
+    image = {}
+    for path, sets, ways in position_rams(tb, backdoor):
+        words = backdoor.words(path)
+        for index in range(sets):
+            stored = words.read(index)
+            for column in range(ways * POSITION_WAY_WORDS):
+                image[(path, index, column)] = stored >> (CODE_BITS * column) & CODE_MASK
+    return image
+
+
+def position_places(image):
+    """(RAM, set, way) of every valid position key in an image, by (account, instrument)."""
+    places = {}
+    for (path, index, column), word in image.items():
+        if column % POSITION_WAY_WORDS == 0 and word & POSITION_KEY_VALID:
+            places[(word & 0xFFFF, word >> 16 & 0x7FFF)] = (path, index, column // POSITION_WAY_WORDS)
+    return places
+
+
+def changed_position_ways(before, after):
+    return sorted({(path, index, column // POSITION_WAY_WORDS) for (path, index, column), word in after.items()
+                   if before[(path, index, column)] != word})
+
+
+def position_config():
+    return standard_config(sessions=4, sessions_per_account=1, instruments=50,
+                           instrument=lambda: Instrument(low=10, high=1000, max_quantity=1000))
+
+
+async def shared_set(tb, checks, backdoor, client, exchange):
+    """Rest a buy on 200 positions and return two of different accounts that share a set, acknowledged."""
+    resting = {}
+    for instrument in range(50):
+        for session in range(4):
+            resting[(session, instrument)] = client.send(client.new(session, instrument, msg.BUY, 100, 50))
+    await tb.drain()
+
+    # Group the positions by set
+    image = position_image(tb, backdoor)
+    places = position_places(image)
+    checks.expect(sorted(places) == sorted(resting), f"position keys found for {len(places)} of "
+                  f"{len(resting)} positions")
+    sets = {}
+    for key, (path, index, way) in sorted(places.items()):
+        sets.setdefault((path, index), []).append(key)
+    shared = [keys for keys in sets.values() if len(keys) >= 2 and keys[0][0] != keys[-1][0]]
+    if not shared:
+        raise TestbenchError(f"no two accounts share a set among {len(places)} positions in {len(sets)} sets")
+    target, neighbour = shared[0][0], shared[0][-1]
+    tb.log.info("%d positions in %d sets, %d sets shared by two accounts; position %s and %s share set %s "
+                "(ways %d and %d)", len(places), len(sets), len(shared), target, neighbour, places[target][:2],
+                places[target][2], places[neighbour][2])
+
+    # Acknowledge the two orders that take fills
+    books = {key: ExchangeOrder(resting[key]) for key in (target, neighbour)}
+    for book in books.values():
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    return books, places, target, neighbour
+
+
+def column_of(places, key, word):
+    path, index, way = places[key]
+    return path, index, POSITION_WAY_WORDS * way + word
+
+
+@cocotb.test()
+async def position_single_neighbours(dut):
+    config = position_config()
+    tb = await bring_up(dut, config, seed=123)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    books, places, target, neighbour = await shared_set(tb, checks, backdoor, client, exchange)
+    start = await counters(tb)
+
+    # (errored position, word, order side on the target, filled position, fill op cycle from the order's c12)
+    rounds = [
+        (target, OPEN_BUY_LOW, msg.BUY, neighbour, 2),
+        (target, NET_LOW, msg.BUY, target, 2),
+        (target, 0, msg.SELL, neighbour, -2),
+        (target, OPEN_SELL_LOW, msg.SELL, target, -2),
+        (neighbour, OPEN_BUY_LOW, msg.BUY, neighbour, 2),
+        (target, NET_LOW, msg.BUY, target, 4),
+    ]
+    for number, (errored, word, side, filled, offset) in enumerate(rounds):
+        path, index, column = column_of(places, errored, word)
+        before = position_image(tb, backdoor)
+        since = tb.cycle
+
+        # Send an order on the target and a fill on the filled position beside it
+        reader = client.new(target[0], target[1], side, 100, 1)
+        fill = exchange.feedback(msg.FILL, books[filled], price=100 + number, quantity=1)
+        c0, order_task, fill_task = await start_pair(tb, client, exchange, reader, fill, INCREASE_START[offset])
+        await first_beat(tb, "s_ord", reader.session)
+        planted = await plant(tb, backdoor, f"position {errored} word {word}", path, index, column,
+                              [tb.rng.randrange(CODE_BITS)])
+        plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        await order_task
+        await fill_task
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        await tb.drain()
+
+        # Check the outcome and that only the two positions with traffic changed
+        frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
+        increase = increase_cycle(tb, frame)
+        after = position_image(tb, backdoor)
+        ways = changed_position_ways(before, after)
+        allowed = sorted({places[target], places[filled]})
+        tb.log.info("round %d: order c0 %d gave %s; fill f0 %d, increase cycle %d (c12 %+d); error in %s word %d "
+                    "planted in cycle %d; ways changed %s", number, c0, result, frame.first, increase,
+                    increase - c0 - 12, errored, word, planted.cycle, ways)
+        checks.expect(result == "forward", f"round {number}: order gave {result}")
+        checks.expect(set(ways) <= set(allowed), f"round {number}: position ways {ways} changed, "
+                      f"expected only {allowed}")
+        if word == 0:
+            stored = after[(path, index, column)]
+            checks.expect(stored == planted.original, f"round {number}: key word stores 0x{stored:010x}, "
+                          f"expected the corrected 0x{planted.original:010x}")
+
+    # Check that every error was counted once and raised no fault
+    end = await counters(tb)
+    rises = {name: end[name] - start[name] for name in end}
+    rejecting = await tb.read(msg.REG_REJECT_NEW)
+    tb.log.info("%d rounds; counters rose by %s", len(rounds), rises)
+    checks.expect(rises == {"CNT_ECC_SINGLE": len(rounds), "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
+                  f"counters rose by {rises} for {len(rounds)} single-bit errors")
+    checks.expect(rejecting == 0, f"REJECT_NEW reads 0x{rejecting:x} after single-bit errors")
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def position_double_neighbours(dut):
+    config = position_config()
+    tb = await bring_up(dut, config, seed=124)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    books, places, target, neighbour = await shared_set(tb, checks, backdoor, client, exchange)
+    account, instrument = target
+    path, index, column = column_of(places, target, OPEN_BUY_LOW)
+    start = await counters(tb)
+    before = position_image(tb, backdoor)
+
+    # Send an order on the target and a fill on the neighbour two cycles after it
+    since = tb.cycle
+    reader = client.new(account, instrument, msg.BUY, 100, 1)
+    fill = exchange.feedback(msg.FILL, books[neighbour], price=101, quantity=1)
+    c0, order_task, fill_task = await start_pair(tb, client, exchange, reader, fill, INCREASE_START[2])
+    await first_beat(tb, "s_ord", reader.session)
+    planted = await plant(tb, backdoor, "target open buy", path, index, column, [5, 20])
+    plan.position_errors[target] = [planted.cycle, None]
+    plan.count(c0 + 12, "CNT_ECC_DOUBLE")
+    plan.fault("uncorrectable position entry", account, c0 + 12, c0 + 12 + 16)
+    polling = cocotb.start_soon(poll_until(tb, [reject_new_address(account)], c0 + 80))
+    await order_task
+    await fill_task
+    await polling
+    result = (await wait_outcomes(tb, [reader], since))[0]
+    await tb.drain()
+
+    # Check the reject, the account's reject-new and the log
+    frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
+    increase = increase_cycle(tb, frame)
+    reads = [(r.cycle, r.data) for r in tb.epoch.apb
+             if not r.write and r.addr == reject_new_address(account) and r.cycle >= planted.cycle]
+    set_at = next((cycle for cycle, bits in reads if bits >> account & 1), None)
+    other = [cycle for cycle, bits in reads if bits >> neighbour[0] & 1]
+    tb.log.info("order c0 %d gave %s; fill increase cycle %d (c12 %+d); account %d first read in reject-new "
+                "in cycle %s", c0, result, increase, increase - c0 - 12, account, set_at)
+    checks.expect(result == msg.TABLE_ERROR, f"order on the poisoned position gave {result}")
+    checks.expect(set_at is not None and set_at <= c0 + 12 + 16,
+                  f"account {account} first read in reject-new in cycle {set_at}, c12 was {c0 + 12}")
+    checks.expect(not other, f"neighbour account {neighbour[0]} in reject-new in cycles {other[:4]}")
+    entries = await read_log(tb)
+    found = [entry[:4] for entry in entries]
+    checks.expect(found[:1] == [(CAUSE_UNCORRECTABLE, msg.TBL_POSITION, 0, account)],
+                  f"log entries {found}, expected cause 0x02 table 4 global 0 account {account} first")
+    checks.expect(all(entry == found[0] for entry in found), f"log entries {found} name another entry")
+
+    # Check that only the target's and the neighbour's ways changed
+    after = position_image(tb, backdoor)
+    ways = changed_position_ways(before, after)
+    tb.log.info("position ways changed: %s (target %s, neighbour %s)", ways, places[target], places[neighbour])
+    checks.expect(set(ways) <= {places[target], places[neighbour]}, f"position ways {ways} changed")
+    checks.expect(places[neighbour] in ways, "the neighbour's fill did not change its way")
+    end = await counters(tb)
+    rises = {name: end[name] - start[name] for name in end}
+    tb.log.info("counters rose by %s", rises)
+    checks.expect(rises["CNT_ECC_SINGLE"] == 0 and rises["CNT_ECC_DOUBLE"] >= 1,
+                  f"counters rose by {rises} for one double-bit error")
+
+    # Rewrite the poisoned entry with its value, which clears the poison
+    await tb.table_write(msg.TBL_POSITION, instrument, [0, 0, 50, 0, 0, 0, 0, 0], key=account)
+    plan.position_errors[target][1] = tb.cycle
+    status, words = await tb.table_read(msg.TBL_POSITION, instrument, key=account, words=6)
+    tb.log.info("rewritten position reads status %d words %s", status, words)
+    checks.expect(status == msg.STATUS_OK, f"read of the rewritten position returned status {status}")
+    plan.allow("CNT_ECC_DOUBLE", 8)
+    plan.allow("CNT_FAULTS", 8)
+    plan.allow("ERRLOG_STATUS", 8)
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+async def scrub_visits(tb, backdoor, plan, label, path, address, column):
+    """Cycle of the scrubber's next write-back of one word, and its period, from two errors on a quiet gate."""
+    fixes = []
+    for _ in range(2):
+        planted = await plant(tb, backdoor, label, path, address, column, [tb.rng.randrange(CODE_BITS)])
+        fixes.append(await scrub_fix(tb, backdoor, planted, 1 << 16))
+        plan.count(fixes[-1], "CNT_ECC_SINGLE")
+    period = fixes[1] - fixes[0]
+    tb.log.info("scrubber rewrote %s in cycles %s, period %d", label, fixes, period)
+    return fixes[1], period
+
+
+def scrub_label(fixed, visit):
+    return "in the scrubber's cycle" if fixed == visit else f"{fixed - visit:+d} from the scrubber's cycle"
+
+
+def next_visit(tb, last, period, lead=120):
+    while last < tb.cycle + lead:
+        last += period
+    return last
+
+
+@cocotb.test()
+async def position_scrub_neighbours(dut):
+    config = position_config()
+    tb = await bring_up(dut, config, seed=125)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    books, places, target, neighbour = await shared_set(tb, checks, backdoor, client, exchange)
+    path, index, column = column_of(places, target, 0)
+    visit, period = await scrub_visits(tb, backdoor, plan, "target key word", path, index, column)
+
+    # Fill the neighbour so that its increase falls around the scrubber's rewrite of the target's key word
+    rises = []
+    for offset in range(-14, 4, 2):
+        visit = next_visit(tb, visit, period)
+        counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
+        before = position_image(tb, backdoor)
+        fill = exchange.feedback(msg.FILL, books[neighbour], price=100, quantity=1)
+        filling = cocotb.start_soon(tb.send_feedback_at(fill.encode(), visit + offset - 8))
+        exchange.sent += 1
+        await tb.wait_cycle(visit - 30)
+        planted = await plant(tb, backdoor, "target key word", path, index, column, [tb.rng.randrange(CODE_BITS)])
+        fixed = await scrub_fix(tb, backdoor, planted, 200)
+        plan.count(fixed, "CNT_ECC_SINGLE")
+        await filling
+        await tb.drain()
+
+        # Check that only the neighbour's way changed and the error was counted
+        frame = tb.epoch.feedback[-1]
+        increase = increase_cycle(tb, frame)
+        after = position_image(tb, backdoor)
+        ways = changed_position_ways(before, after)
+        rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
+        tb.log.info("expected rewrite in cycle %d; error corrected in cycle %d (%s); neighbour increase cycle %d "
+                    "(rewrite %+d); ways changed %s; CNT_ECC_SINGLE rose by %d", visit, fixed,
+                    scrub_label(fixed, visit), increase, increase - visit, ways, rises[-1])
+        checks.expect(ways == [places[neighbour]], f"fill at rewrite {offset:+d}: position ways {ways} changed, "
+                      "expected only the neighbour's")
+        checks.expect(rises[-1] == 1, f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}")
+
+    end = await counters(tb, ("CNT_ECC_DOUBLE", "CNT_FAULTS"))
+    checks.expect(end == {"CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0}, f"counters {end} after single-bit errors")
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
+@cocotb.test()
+async def key_scrub_neighbours(dut):
+    num_sessions, _, _ = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=127)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    full = FullBucket()
+    await full.fill(tb, checks, backdoor, client, exchange)
+    bank, bucket, middle = full.bank, full.bucket, 1
+    target = full.target
+
+    # Free the middle way and find when the scrubber rewrites the bucket
+    freed = full.keys[middle]
+    client.send(client.cancel(*freed))
+    await tb.drain()
+    exchange.send(exchange.feedback(msg.CANCEL_ACK, full.books[freed], kind=msg.KIND_CANCEL))
+    await tb.drain()
+    column = 2 * 2 + full.clord_word(2)
+    cell = key_cell(bank, bucket, column)
+    visit, period = await scrub_visits(tb, backdoor, plan, "way 2 client order ID word", *cell)
+
+    # Place the target into the middle way, or delete it, around the scrubber's rewrite of way 2
+    target_book = None
+    rises = []
+    for number, offset in enumerate(range(-14, 4, 2)):
+        kind = "place" if number % 2 == 0 else "delete"
+        if kind == "delete":
+            client.send(client.cancel(*target))
+            await tb.drain()
+        visit = next_visit(tb, visit, period)
+        counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
+        before = key_image(tb, backdoor)
+        since = tb.cycle
+        if kind == "place":
+            reader = client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1])
+            sending = cocotb.start_soon(client.send_at(reader, visit + offset - 12))
+        else:
+            feedback = exchange.feedback(msg.CANCEL_ACK, target_book, kind=msg.KIND_CANCEL)
+            sending = cocotb.start_soon(tb.send_feedback_at(feedback.encode(), visit + offset - 10))
+            exchange.sent += 1
+        await tb.wait_cycle(visit - 40)
+        planted = await plant(tb, backdoor, "way 2 client order ID word", *cell, [tb.rng.randrange(CODE_BITS)])
+        fixed = await scrub_fix(tb, backdoor, planted, 200)
+        plan.count(fixed, "CNT_ECC_SINGLE")
+        await sending
+        if kind == "place":
+            result = (await wait_outcomes(tb, [reader], since))[0]
+            op = next(f for f in tb.epoch.orders if f.first > since).first + 12
+        else:
+            await tb.drain()
+            result = None
+            op = match_cycle(tb, tb.epoch.feedback[-1])
+        await tb.drain()
+
+        # Check the middle way, the write-back and the count
+        after = key_image(tb, backdoor)
+        ways = changed_ways(before, after)
+        middle_words = way_words(after, bank, bucket, middle)
+        rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
+        tb.log.info("round %d, %s: expected rewrite in cycle %d; error corrected in cycle %d (%s); table op in "
+                    "cycle %d (rewrite %+d); key ways changed %s; CNT_ECC_SINGLE rose by %d", number, kind, visit,
+                    fixed, scrub_label(fixed, visit), op, op - visit, ways,
+                    rises[-1])
+        checks.expect(ways == [(bank, bucket, middle)],
+                      f"round {number}: key ways {ways} changed, expected only {bank}/{bucket}/{middle}")
+        checks.expect(rises[-1] in (1, 2), f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error")
+        if kind == "place":
+            checks.expect(result == "forward", f"round {number}: target order gave {result}")
+            checks.expect(target[1] in [word & DATA_MASK for word in middle_words],
+                          f"round {number}: way {middle} holds {[hex(w) for w in middle_words]}, not the target")
+            target_book = ExchangeOrder(reader)
+            exchange.send(exchange.feedback(msg.ACK, target_book, kind=msg.KIND_NEW))
+            await tb.drain()
+        else:
+            checks.expect(middle_words == full.empty_words,
+                          f"round {number}: way {middle} holds {[hex(w) for w in middle_words]} after the delete")
+
+    end = await counters(tb, ("CNT_ECC_DOUBLE", "CNT_FAULTS"))
+    checks.expect(end == {"CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0}, f"counters {end} after single-bit errors")
+    plan.allow("CNT_ECC_SINGLE", len(rises))
+    await tb.read_state(config)
+    checks.finish(plan)

@@ -230,6 +230,16 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   also goes into reject-new during that test. A feedback frame whose
   session entry is uncorrectable is not tested, because the specification
   does not say whether it is dropped as a bad session or applied.
+- A single-bit error in an order-key way is counted twice in
+  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
+  cycles of each other. The later op should see the earlier op's write-back
+  as it sees every other earlier change, and the counter should rise once
+  for the one corrected word. Both ops use the corrected word and the word
+  reads back corrected, so only the counter is wrong. `key_single_count_once`
+  is marked as an expected failure for this: a duplicate new order and a
+  partial fill on one bucket, matched 2 cycles after and 2 cycles before
+  the order's `c12`, add 2 for each error. The position table counts the
+  same pattern once (`position_single_neighbours`).
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
