@@ -180,11 +180,16 @@ module ptr_chk_throttle #(
     end
   end
 
-  // Capture the session and the arrival cycle, c1
+  // Capture the session and the arrival cycle, c1, and step the time back, c2
+  // The decrement is made on the register in c2 rather than on now in c1,
+  // because the 64-bit borrow chain after the port delay misses setup. Slots
+  // are at least eight cycles apart, so c2 never meets the next slot's c1.
   always @(posedge clk) begin
     if (track) begin
       session_reg <= fld_session[SESSION_W-1:0];
-      time_reg <= now - ONE_CYCLE;
+      time_reg <= now;
+    end else if (stage_reg[2]) begin
+      time_reg <= time_reg - ONE_CYCLE;
     end
   end
 
