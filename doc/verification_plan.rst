@@ -613,6 +613,17 @@ way.
        scope goes into reject-new while the session's account does not. A
        global clear alone lets the account trade, and after the entry is
        rewritten the session's inbound number is the one it had
+   * - ``feedback_poisoned_session[min]``
+     - A fill of an acknowledged order, with a double-bit error planted in
+       the session entry as its first beat arrives. The flipped data bit
+       turns the account field into another configured account. The fill is
+       dropped, the session table and the feedback path each log a global
+       entry, the global scope goes into reject-new while the session's
+       account does not, and neither account's exposure changes.
+       ``CNT_FB_RX``, ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` go up by 1, 2
+       and 3 once the scrubber has also logged the entry, and the expected
+       feedback number stays. After the entry is rewritten, a cancel-ack of
+       the order is applied and reported as a sequence gap of the account
    * - ``clear_way_race[min]``
      - Clear way of an occupied key way against a cancel, a new order with
        the held order's ID, a new order that takes the freed way again and a

@@ -698,6 +698,13 @@ class PtrModel:
 
     # Feedback
 
+    def session_entry_uncorrectable(self, session, cycle):
+        """Whether a lookup of the active bank in that cycle finds the session entry uncorrectable.
+
+        The model holds no planted reference errors, so a testbench that plants them overrides this.
+        """
+        return False
+
     def feedback(self, frame, first_cycle, last_cycle, op_cycle):
         """Check one feedback frame and apply a fill's increase at its op cycle.
 
@@ -722,7 +729,19 @@ class PtrModel:
             return None
         bank = self.reference.bank_at(first_cycle)
         entry = bank.session(message.session)
-        if message.session >= self.num_sessions or not entry.enabled:
+        in_range = message.session < self.num_sessions
+
+        # Drop a frame whose session entry is uncorrectable, because its account is unknown
+        if in_range and self.session_entry_uncorrectable(message.session, first_cycle + 2):
+            self.counters["CNT_ECC_DOUBLE"] = (self.counters["CNT_ECC_DOUBLE"] + 1) & MASK32
+            self.raise_fault(f"uncorrectable session entry {message.session} read by feedback", None,
+                             earliest, latest)
+            # The session table logs its own event, which never shares a log entry with the frame's
+            self.frame_faults = 0
+            self.raise_fault("feedback session", None, earliest, latest)
+            return None
+
+        if not in_range or not entry.enabled:
             self.raise_fault("feedback session", None, earliest, latest)
             return None
         account = entry.account

@@ -4,6 +4,7 @@ import cocotb
 
 from command_tests import wait_mass_cancel
 from fault_tests import (
+    CAUSE_SEQUENCE_GAP,
     CAUSE_UNCORRECTABLE,
     CAUSE_UNMATCHED,
     DATA_MASK,
@@ -18,6 +19,7 @@ from fault_tests import (
     active_bank,
     changed_ways,
     check_orders,
+    counter_address,
     enter_located,
     first_beat,
     first_set,
@@ -40,6 +42,7 @@ from traffic import Client, Exchange, ExchangeOrder
 
 GLOBAL_ARM = msg.RECOVER_ARM | 1 << 2
 GLOBAL_CLEAR = msg.RECOVER_CLEAR | 1 << 2
+CAUSE_FB_SESSION = 0x0C
 
 
 async def poll_scopes(tb, account, until):
@@ -276,6 +279,88 @@ async def seq_error_poisoned_session(dut):
     await tb.read_state(config)
     checks.finish(plan)
 
+
+@cocotb.test()
+async def feedback_poisoned_session(dut):
+    config = sequence_config()
+    tb = await bring_up(dut, config, seed=113)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    session, account, misread = SEQUENCE_SESSION, SEQUENCE_ACCOUNT, 1
+    exchange = ManualExchange(tb, tb.rng, manual=(session, SEQUENCE_SIBLING))
+    active = await active_bank(tb)
+    counters = ("CNT_FB_RX", "CNT_ECC_DOUBLE", "CNT_FAULTS")
+
+    # Rest one acknowledged buy of 20 at 100 on the session
+    resting = client.send(client.new(session, 7, msg.BUY, 100, 20))
+    await tb.drain()
+    book = ExchangeOrder(resting)
+    exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    before = [await tb.read(counter_address(name)) for name in counters]
+
+    # Send a fill of 5 and plant the error as its first beat arrives. Data bit 1 turns the account
+    # field from 3 into 1, so a frame applied anyway would land on account 1.
+    since = tb.cycle
+    fill = exchange.feedback(msg.FILL, book, price=100, quantity=5)
+    exchange.send(fill)
+    await first_beat(tb, "s_fb", session)
+    planted = await plant(tb, backdoor, f"session entry, bank {active}", *reference_ram("session", active, session),
+                          0, [1, 17])
+    plan.poison(msg.TBL_SESSION, session, planted.cycle, None, (1,))
+    await poll_scopes(tb, account, tb.cycle + 120)
+    await tb.drain()
+    frame = next(f for f in tb.epoch.feedback if f.first >= since)
+    global_at = first_set(global_reads(tb, since))
+    account_at = first_set(reject_new_reads(tb, account, since))
+    tb.log.info("fill with sequence %d, last beat in cycle %d; global reject-new first read set in cycle %s, "
+                "account %d first read set in cycle %s", fill.seq, frame.last, global_at, account, account_at)
+    checks.expect(global_at is not None, "global reject-new not set by the fill on the poisoned session")
+    checks.expect(account_at is None, f"account {account} put into reject-new in cycle {account_at}")
+
+    # Let the scrubber log the entry too, then check the log and the counters
+    await tb.cycles(3 * 8 * tb.num_sessions + 64)
+    entries = await read_log(tb)
+    found = sorted(entry[:5] for entry in entries)
+    wanted = sorted([(CAUSE_UNCORRECTABLE, msg.TBL_SESSION, 1, 0, session)] * 2
+                    + [(CAUSE_FB_SESSION, msg.TBL_SESSION, 1, 0, session)])
+    checks.expect(found == wanted, f"log entries {found}, expected {wanted}")
+    scrubbed = max((entry[5] for entry in entries if entry[0] == CAUSE_UNCORRECTABLE), default=None)
+    if scrubbed is not None:
+        plan.count(scrubbed, "CNT_ECC_DOUBLE")
+        plan.fault(f"session entry {session} found by the scrubber", None, scrubbed - 8, scrubbed + 24)
+    after = [await tb.read(counter_address(name)) for name in counters]
+    added = [now - then for now, then in zip(after, before)]
+    tb.log.info("counters %s went up by %s", counters, added)
+    checks.expect(added == [1, 2, 3], f"counters {counters} went up by {added}, expected 1, 2 and 3")
+
+    # Check that the fill reached neither account and left the expected number
+    for owner, wanted in ((account, (2000, 0)), (misread, (0, 0))):
+        status, words = await tb.table_read(msg.TBL_EXPOSURE, owner)
+        held = (words[0] | words[1] << 32, words[4] | words[5] << 32) if words else None
+        tb.log.info("exposure of account %d: open and executed buy %s", owner, held)
+        checks.expect(status == msg.STATUS_OK and held == wanted,
+                      f"exposure of account {owner} read {held} with status {status}, expected {wanted}")
+    status, words = await tb.table_read(msg.TBL_FEEDBACK_SEQ, session, words=1)
+    checks.expect(status == msg.STATUS_OK and words == [fill.seq],
+                  f"feedback sequence entry reads {words} with status {status}, expected {fill.seq}")
+
+    # Rewrite the entry and send a cancel-ack, whose number is one past the expected one
+    await tb.table_write(msg.TBL_SESSION, session, session_words(config.sessions[session]))
+    swap_start = tb.cycle
+    await tb.swap()
+    plan.reference_errors[(msg.TBL_SESSION, session)] = [(planted.cycle, swap_start, {1})]
+    await recover_global(tb, checks, "after the rewrite")
+    exchange.send(exchange.feedback(msg.CANCEL_ACK, book, kind=0))
+    await tb.drain()
+    entries = await read_log(tb)
+    found = [entry[:4] for entry in entries]
+    checks.expect(found == [(CAUSE_SEQUENCE_GAP, msg.TBL_FEEDBACK_SEQ, 0, account)],
+                  f"log entries {found}, expected one sequence gap of account {account}")
+    await tb.read_state(config)
+    checks.finish(plan)
 
 # Clear way against order traffic
 

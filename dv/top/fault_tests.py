@@ -275,6 +275,9 @@ class FaultModel(PtrModel):
             return msg.TABLE_ERROR
         return super().arrive(frame, c0)
 
+    def session_entry_uncorrectable(self, session, cycle):
+        return self.plan.reference_poisoned(msg.TBL_SESSION, session, cycle, 1)
+
     def check_order(self, message, c0, bank):
         reasons = super().check_order(message, c0, bank)
         if message.type not in (msg.NEW, msg.REPLACE):

@@ -40,6 +40,7 @@ CASES = [
     ("fault_tests", "clear_way_under_traffic", "min", None, False),
     ("corner_tests", "seq_error_generated_cancel", "min", None, False),
     ("corner_tests", "seq_error_poisoned_session", "min", None, False),
+    ("corner_tests", "feedback_poisoned_session", "min", None, False),
     ("corner_tests", "clear_way_race", "min", None, False),
     ("fault_tests", "scrub_period", "max", None, True),
 ]

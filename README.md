@@ -221,15 +221,21 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   level and pass:
   `seq_error_generated_cancel` (an outbound sequence error read by a mass
   cancel's generated cancel), `seq_error_poisoned_session` (inbound and
-  client sequence errors on frames whose session entry is uncorrectable)
-  and `clear_way_race` (clear way against a cancel, a duplicate new order, a
-  new order that takes the cleared way and a fill, from surely before to
-  surely after the command). The scrubber passes a sequence entry far
-  sooner than the walker sends a cancel, so `seq_error_generated_cancel`
-  plants the error again after every scrubber rewrite and the global scope
-  also goes into reject-new during that test. A feedback frame whose
-  session entry is uncorrectable is not tested, because the specification
-  does not say whether it is dropped as a bad session or applied.
+  client sequence errors on frames whose session entry is uncorrectable),
+  `feedback_poisoned_session` (a fill whose session entry turns
+  uncorrectable as it arrives) and `clear_way_race` (clear way against a
+  cancel, a duplicate new order, a new order that takes the cleared way and
+  a fill, from surely before to surely after the command). The scrubber
+  passes a sequence entry far sooner than the walker sends a cancel, so
+  `seq_error_generated_cancel` plants the error again after every scrubber
+  rewrite and the global scope also goes into reject-new during that test.
+- A feedback frame whose session entry is uncorrectable is dropped, logged
+  and puts the global scope into reject-new, as the specification says. The
+  gate has no way to apply the lost fill or cancel-ack later, so the host
+  must correct the order and the account's exposure and positions by hand.
+  Only a fill has been tested this way. An ack, cancel-ack or exchange
+  reject takes the same path in `ptr_fb`, which drops the frame before its
+  type matters.
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
