@@ -45,10 +45,12 @@ ifeq ($(PTR_KEEP_UNITS),1)
 export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
 endif
 
-# Repair hold with 15 ps to spare, because detailed routing moves the
-# slack at the macro data pins by several picoseconds after repair (a
-# 5 ps margin left -0.8 ps at BC on a routed unit)
-export HOLD_SLACK_MARGIN = 15
+# Repair hold with 10 ps to spare, because detailed routing moves the
+# slack at the macro data pins by several picoseconds after repair (a 5 ps
+# margin left -0.8 ps at BC on a routed unit). With 15 ps, repair in clock
+# tree synthesis reached the resizer's buffer limit on ptr_ingress, whose
+# tightest flop allows only about 13 ps before setup suffers.
+export HOLD_SLACK_MARGIN = 10
 
 # Report slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl
