@@ -686,6 +686,48 @@ way.
        fill on the other position increases from 14 cycles before to 2
        cycles after the rewrite. Only the filled way may change and
        ``CNT_ECC_SINGLE`` must rise by exactly one
+   * - ``exposure_single_neighbours[min]``
+     - Seven acknowledged sells rest on one account. Six single-bit errors
+       are planted in the low or high word of its executed sell or open
+       sell, each read by a new sell on the account while a fill's increase
+       or a cancel-ack's release lands 2 cycles before, 2 after or 4 after
+       the order's ``c12``. The release's landing is found from the cycle it
+       reaches the RAM, less the latency of an order's update. The flipped
+       bit is a high data bit, so the order passes its credit check only if
+       it uses the corrected word. Every order must be forwarded, the entry
+       must hold the value of all updates in good code words 80 cycles after
+       ``c0``, no other account may change, and ``CNT_ECC_SINGLE`` must rise
+       by exactly one per error with no fault
+   * - ``exposure_double_scrub[min]``
+     - A double-bit error in the open buy word of an account with resting
+       orders, planted 40 cycles before the scrubber's measured visit on a
+       quiet gate. Only that account goes into reject-new, within 16 cycles
+       of the visit, ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` rise by one, the
+       log holds one entry (cause 0x02, table 3, global 0, the account as
+       account and entry), no other exposure or position word changes and
+       no frame leaves. Orders on the account then get table error, an order
+       of another account is forwarded, and a host write clears the poison
+   * - ``position_double_scrub[min]``
+     - The same for the open buy word of one position of the account. Only
+       the words of that way may change, the order on the position gets
+       table error and an order on another position of the account gets
+       reject-new. The log entry's entry field is not checked here
+   * - ``position_scrub_log_entry[min]``
+     - The run of ``position_double_scrub`` with the log entry's entry field
+       checked against the position's instrument. Marked as an expected
+       failure (see Known issues in the README)
+   * - ``position_single_host_write[min]``
+     - Two positions of one set, with single-bit errors in their key,
+       executed net and open buy words planted 20 cycles before or 0, 2 or
+       4 cycles after the ``TBL_CMD`` write of a host write to one of them,
+       including a write of zero quantities that frees the way and a write
+       that places it again. Both positions must read back as written or as
+       they were, every error left in place must read back corrected, and
+       ``CNT_ECC_SINGLE`` must rise by exactly one for an error planted
+       before the command in the other position, and by at most one
+       otherwise, because the write of the set overwrites a flip made after
+       its read. A position invalidate completes with bad command, changes
+       nothing and leaves the error to the scrubber, which counts it once
 
 Coverage
 --------
@@ -923,6 +965,13 @@ The following are not exercised by any top-level test:
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.
+* a double-bit error in a position key word found by the scrubber, whose
+  owner is unknown;
+* whether the scrubber logs a poisoned exposure or position entry again on
+  later passes, which the specification states only for session and account
+  entries (``exposure_double_scrub`` and ``position_double_scrub`` log the
+  counters after a second pass but do not check them);
+* host writes of an exposure entry next to a single-bit error.
 
 Known failures
 --------------
