@@ -642,6 +642,26 @@ copy read issues only while a slot is free for it, so no repair is lost.
 The scrubber skips both banks while a copy runs, because the copy reads
 every source entry and rewrites every shadow one.
 
+A lookup that corrects a word, or that finds an uncorrectable instrument
+word, queues a repair of its entry. The repair is the first op in the
+table's issue order. It reads the entry again after every older write to
+it, and writes back the corrected word (or the disabled instrument entry)
+through the ordered write path. A repair that finds the word already
+rewritten writes nothing. A lone repair waits for queue and fault room like
+any other op. While two or more repairs wait, the table issues nothing
+else, and the repairs need no fault room because a repair raises no check
+fault.
+
+The repair queue holds four entries and never fills. Once a second repair
+waits, only the writes already in the write path (at most four) and the
+table's own lookups stand before the oldest repair, so it issues within
+seven cycles. The session table is looked up at most once in an odd cycle
+(order) and once in an even cycle (feedback) in any 8 cycles, so one more
+request can arrive in that time and at most three repairs wait. The
+instrument and account tables are looked up at most once in 8 cycles and
+hold at most two. The bound checker ``ptr_ref_repair_checker`` asserts that
+a table never holds four.
+
 ``make scrub`` measures the time to correct an error planted at the end of
 every table and bank at the default sizes.
 

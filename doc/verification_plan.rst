@@ -450,6 +450,9 @@ table of tests says.
      - ``ptr_ref_checker``
      - The active bank changes between two inbound frames admitted 8 cycles
        apart
+   * - ``repair_second_waits``
+     - ``ptr_ref_repair_checker``
+     - A reference table holds two or more lookup repairs at once
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -518,6 +521,11 @@ way.
        for orders that read them, and a host write and swap that clear them.
        Then an error planted just before a swap, logged once and poisoned in
        both banks
+   * - ``ref_lookup_repairs_close[min]``
+     - Four pairs of an ack and an order on sessions with single-bit errors,
+       whose session lookups fall in adjacent cycles while a swap copy
+       repairs 56 planted errors: every pair entry reads back corrected
+       before the copy reaches it, and each error is counted once
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``

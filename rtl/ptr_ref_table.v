@@ -100,6 +100,10 @@ module ptr_ref_table #(
   localparam SCRUB_TIMER_W = 2;
   localparam [1:0] SCRUB_CREDIT_MAX = 2'd2;
 
+  // Lookup repairs
+  localparam REPAIR_DEPTH = 4;
+  localparam REPAIR_LEVEL_W = 3;
+
   // Copy repairs, one slot held for every copy read in flight
   localparam COPY_REPAIR_DEPTH = 4;
   localparam COPY_REPAIR_LEVEL_W = 3;
@@ -126,11 +130,6 @@ module ptr_ref_table #(
   reg [DATA_W-1:0] lookup_check_data_reg;
   reg [WORDS-1:0] lookup_word_single_reg;
   reg [WORDS-1:0] lookup_word_double_reg;
-
-  // Repair request
-  reg repair_valid_reg;
-  reg repair_bank_reg;
-  reg [INDEX_W-1:0] repair_index_reg;
 
   // Scrub walk
   reg [SCRUB_TIMER_W-1:0] scrub_timer_reg;
@@ -214,7 +213,9 @@ module ptr_ref_table #(
   reg [INDEX_W-1:0] issue_index;
   reg [2:0] issue_op;
   reg issue_write_bank;
-  wire room;
+  wire queue_room;
+  wire fault_room;
+  wire repair_backlog;
   wire [3:0] queue_claim;
   wire [3:0] fault_claim;
   wire [FAULT_LEVEL_W-1:0] check_fault_level;
@@ -265,7 +266,11 @@ module ptr_ref_table #(
   wire [FAULT_LEVEL_W-1:0] lookup_fault_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire repair_request;
-  wire repair_take;
+  wire repair_push_ready;
+  wire repair_valid;
+  wire repair_bank;
+  wire [INDEX_W-1:0] repair_index;
+  wire [REPAIR_LEVEL_W-1:0] repair_level;
 
   // Copy repairs
   wire copy_repair;
@@ -468,24 +473,22 @@ module ptr_ref_table #(
       .level(lookup_fault_level)
   );
 
-  // Hold one lookup repair. A request that finds the register full is
-  // dropped and left to the scrubber.
-  assign repair_take = issue[C_REPAIR] || !repair_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      repair_valid_reg <= 1'b0;
-    end else if (repair_take) begin
-      repair_valid_reg <= repair_request;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (repair_take && repair_request) begin
-      repair_bank_reg  <= lookup_check_bank_reg;
-      repair_index_reg <= lookup_check_index_reg;
-    end
-  end
+  // Queue the lookup repairs. At most three wait at once (see the issue
+  // hold), so the queue never refuses one.
+  ptr_fifo #(
+      .WIDTH(INDEX_W + 1),
+      .DEPTH(REPAIR_DEPTH)
+  ) u_repairs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(repair_request),
+      .s_ready(repair_push_ready),
+      .s_data({lookup_check_bank_reg, lookup_check_index_reg}),
+      .m_valid(repair_valid),
+      .m_ready(issue[C_REPAIR]),
+      .m_data({repair_bank, repair_index}),
+      .level(repair_level)
+  );
 
   // Queue the repairs of copy source entries. The copy has reported their
   // errors, so a repair must never be dropped, or the scrubber would report
@@ -553,9 +556,9 @@ module ptr_ref_table #(
   always @(*) begin
     candidate_valid = {CANDIDATES{1'b0}};
     candidate_reads = {CANDIDATES{1'b1}};
-    candidate_valid[C_REPAIR] = repair_valid_reg;
-    candidate_bank[C_REPAIR] = repair_bank_reg;
-    candidate_index[C_REPAIR*INDEX_W+:INDEX_W] = repair_index_reg;
+    candidate_valid[C_REPAIR] = repair_valid;
+    candidate_bank[C_REPAIR] = repair_bank;
+    candidate_index[C_REPAIR*INDEX_W+:INDEX_W] = repair_index;
     candidate_valid[C_COPY_REPAIR] = copy_repair_valid;
     candidate_bank[C_COPY_REPAIR] = copy_repair_bank;
     candidate_index[C_COPY_REPAIR*INDEX_W+:INDEX_W] = copy_repair_index;
@@ -594,14 +597,22 @@ module ptr_ref_table #(
   // Reserve queue and fault space for every operation in flight
   assign queue_claim = {1'b0, queue_count_reg} + {3'd0, read_valid_reg} + {3'd0, check_valid_reg};
   assign fault_claim = {1'b0, check_fault_level} + {3'd0, read_valid_reg} + {3'd0, check_valid_reg};
-  assign room = (queue_claim < QUEUE_DEPTH) && (fault_claim < FAULT_DEPTH);
+  assign queue_room = (queue_claim < QUEUE_DEPTH);
+  assign fault_room = (fault_claim < FAULT_DEPTH);
+
+  // Hold every other op while two or more lookup repairs wait, and let the
+  // repairs go without fault room, since a repair raises no check fault.
+  // Nothing then adds a write ahead of them, which keeps the repair queue
+  // within its depth. A lone repair waits like any other op.
+  assign repair_backlog = (repair_level > 3'd1);
 
   // Pick the first ready candidate
   always @(*) begin : b_issue
     integer candidate;
 
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
-      candidate_ready[candidate] = run && room && candidate_valid[candidate] &&
+      candidate_ready[candidate] = run && queue_room && (repair_backlog ? (candidate == C_REPAIR) : fault_room) &&
+          candidate_valid[candidate] &&
           (!candidate_reads[candidate] ||
            (read_free[candidate_bank[candidate]] && !candidate_hazard[candidate]));
     end
@@ -805,9 +816,11 @@ module ptr_ref_table #(
   assign write_bank = head_bank;
   assign write_index = head_index;
   assign write_kind = head_kind;
-  // A refused copy repair counts as a lost fault, because the scrubber would
-  // report its error again.
-  assign fault_lost = (copy_repair && !copy_repair_push_ready) || (lookup_fault_push && !lookup_fault_push_ready) ||
+  // A refused copy or lookup repair counts as a lost fault. The scrubber
+  // would report the copy's error again, and the lookup's corrected word
+  // would wait for the scrubber.
+  assign fault_lost = (copy_repair && !copy_repair_push_ready) || (repair_request && !repair_push_ready) ||
+      (lookup_fault_push && !lookup_fault_push_ready) ||
       (check_fault && !check_fault_push_ready);
   assign init_done = init_done_reg;
 

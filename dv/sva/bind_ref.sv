@@ -39,3 +39,14 @@ bind ptr_ref ptr_ref_checker #(
     .table_fault_lost(table_fault_lost),
     .fault(fault)
 );
+
+bind ptr_ref_table ptr_ref_repair_checker #(
+    .DEPTH(REPAIR_DEPTH),
+    .LEVEL_W(REPAIR_LEVEL_W)
+) u_ptr_ref_repair_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .repair_request(repair_request),
+    .repair_push_ready(repair_push_ready),
+    .repair_level(repair_level)
+);

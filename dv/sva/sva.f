@@ -4,6 +4,7 @@ dv/sva/ptr_fifo_checker.sv
 dv/sva/ptr_skid_checker.sv
 dv/sva/ptr_io_checker.sv
 dv/sva/ptr_ref_checker.sv
+dv/sva/ptr_ref_repair_checker.sv
 dv/sva/ptr_chk_checker.sv
 dv/sva/ptr_exp_checker.sv
 dv/sva/ptr_ord_checker.sv

@@ -7,6 +7,7 @@ from harness import (
     Account,
     GateConfig,
     Instrument,
+    Session,
     TestbenchError,
     account_words,
     bring_up,
@@ -2025,5 +2026,92 @@ async def ref_poison_logged_once(dut):
         status, _ = await tb.table_read(msg.TBL_ACCOUNT, copied_account, bank=bank)
         assert status == msg.STATUS_UNCORRECTABLE, f"read of the copied entry in key bank {bank} returned {status}"
     await check_quiet("after reading both banks", 0, 7)
+    await tb.read_state(config)
+    finish(tb, plan)
+
+
+@cocotb.test()
+async def ref_lookup_repairs_close(dut):
+    # Each pair is a feedback session, an order session and the order's start
+    # after the ack's. Offset 0 puts the order's session lookup one cycle
+    # before the ack's, offset 2 one cycle after.
+    pairs = [(56, 57, 0), (58, 59, 2), (60, 61, 0), (62, 63, 2)]
+    config = standard_config(sessions=8, instruments=4)
+    for feedback_session, order_session, _ in pairs:
+        for session in (feedback_session, order_session):
+            config.sessions[session] = Session(account=(session - 56) // 2)
+    tb = await bring_up(dut, config, seed=83)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    copied = range(pairs[0][0])
+
+    # Rest one order on every feedback session, so that its ack matches
+    resting = {}
+    for feedback_session, _, _ in pairs:
+        resting[feedback_session] = ExchangeOrder(client.send(client.new(feedback_session, 1, msg.BUY, 100, 5)))
+    await tb.drain()
+
+    # Plant errors in the shadow entries that the swap copy reads before the pairs
+    shadow = 1 - await active_bank(tb)
+    for session in copied:
+        planted = await plant(tb, backdoor, f"session {session}, shadow bank",
+                              *reference_ram("session", shadow, session), 0, [tb.rng.randrange(32)])
+        plan.count(planted.cycle, "CNT_ECC_SINGLE")
+
+    # Start the swap and wait for the flip
+    swap_start = tb.cycle
+    await tb.write(msg.REG_TBL_CMD, msg.table_command(msg.OP_SWAP, msg.TBL_SESSION))
+    while await active_bank(tb) != shadow:
+        if tb.cycle - swap_start > 400:
+            raise TestbenchError("active bank did not flip within 400 cycles of the swap command")
+    tb.log.info("active bank flipped to %d by cycle %d; the copy repairs %d entries first",
+                shadow, tb.cycle, len(copied))
+
+    # Plant errors in the pair entries of the new active bank, and one in the
+    # new shadow bank that shows when the copy gets past them
+    plants = []
+    for feedback_session, order_session, _ in pairs:
+        for session in (feedback_session, order_session):
+            planted = await plant(tb, backdoor, f"session {session}, active bank",
+                                  *reference_ram("session", shadow, session), 0, [tb.rng.randrange(32)])
+            plan.count(planted.cycle, "CNT_ECC_SINGLE")
+            plants.append(planted)
+    probe = await plant(tb, backdoor, "copy probe", *reference_ram("session", 1 - shadow, copied[-1]), 0, [7])
+
+    # Send each pair while the copy repairs entries and the scrubber pauses
+    start = even(tb.cycle + 8)
+    tasks = []
+    for number, (feedback_session, order_session, offset) in enumerate(pairs):
+        at = start + 16 * number
+        ack = exchange.feedback(msg.ACK, resting[feedback_session], kind=msg.KIND_NEW)
+        tasks.append(cocotb.start_soon(tb.send_feedback_at(ack.encode(), at)))
+        tasks.append(cocotb.start_soon(client.send_at(client.new(order_session, 1, msg.BUY, 100, 5), at + offset)))
+        tb.log.info("pair %d: ack on session %d and order on session %d offered in cycles %d and %d",
+                    number, feedback_session, order_session, at, at + offset)
+    for task in tasks:
+        await task
+    await tb.wait_cycle(start + 16 * len(pairs) + 40)
+
+    # Check that every pair entry reads back corrected before the copy reaches it
+    unrepaired = [planted.label for planted in plants
+                  if backdoor.peek(planted.path, planted.address, planted.column) != planted.original]
+    copy_past = backdoor.peek(probe.path, probe.address, probe.column) == probe.original
+    tb.log.info("cycle %d: %d of %d pair entries corrected, copy %s entry %d",
+                tb.cycle, len(plants) - len(unrepaired), len(plants), "past" if copy_past else "not yet at",
+                probe.address)
+    if copy_past:
+        raise TestbenchError("the copy reached the pair entries before the check")
+    assert not unrepaired, f"lookup repairs not written back: {', '.join(unrepaired)}"
+
+    # Check that every planted error is counted once
+    await tb.wait_idle()
+    await tb.drain()
+    single = await tb.read(counter_address("CNT_ECC_SINGLE"))
+    planted_count = len(copied) + len(plants)
+    tb.log.info("swap done by cycle %d; CNT_ECC_SINGLE %d for %d planted errors", tb.cycle, single, planted_count)
+    assert single == planted_count, f"CNT_ECC_SINGLE is {single} after {planted_count} planted single-bit errors"
+    assert backdoor.peek(probe.path, probe.address, probe.column) == probe.original, "copy probe not overwritten"
     await tb.read_state(config)
     finish(tb, plan)

@@ -27,6 +27,7 @@ CASES = [
     ("fault_tests", "age_expiry", "min", None, False),
     ("fault_tests", "ecc_count_per_word", "min", None, False),
     ("fault_tests", "ref_poison_logged_once", "min", None, False),
+    ("fault_tests", "ref_lookup_repairs_close", "min", None, False),
     ("host_tests", "double_swap", "min", None, False),
     ("host_tests", "host_write_vs_scrub", "min", None, False),
     ("host_tests", "mass_cancel_load", "min", None, False),

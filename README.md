@@ -249,9 +249,6 @@ cells for `ptr_top` at the minimum sizes before these changes, with
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
-- The write-back of a single-bit error found by a reference-table lookup is
-  dropped when its repair register is full, which leaves the word for the
-  scrubber's next pass.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
