@@ -226,21 +226,45 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   level and pass:
   `seq_error_generated_cancel` (an outbound sequence error read by a mass
   cancel's generated cancel), `seq_error_poisoned_session` (inbound and
-  client sequence errors on frames whose session entry is uncorrectable)
-  and `clear_way_race` (clear way against a cancel, a duplicate new order, a
-  new order that takes the cleared way and a fill, from surely before to
-  surely after the command). The scrubber passes a sequence entry far
-  sooner than the walker sends a cancel, so `seq_error_generated_cancel`
-  plants the error again after every scrubber rewrite and the global scope
-  also goes into reject-new during that test. A feedback frame whose
-  session entry is uncorrectable is not tested, because the specification
-  does not say whether it is dropped as a bad session or applied.
+  client sequence errors on frames whose session entry is uncorrectable),
+  `feedback_poisoned_session` (a fill whose session entry turns
+  uncorrectable as it arrives) and `clear_way_race` (clear way against a
+  cancel, a duplicate new order, a new order that takes the cleared way and
+  a fill, from surely before to surely after the command). The scrubber
+  passes a sequence entry far sooner than the walker sends a cancel, so
+  `seq_error_generated_cancel` plants the error again after every scrubber
+  rewrite and the global scope also goes into reject-new during that test.
+- A feedback frame whose session entry is uncorrectable is dropped, logged
+  and puts the global scope into reject-new, as the specification says. The
+  gate has no way to apply the lost fill or cancel-ack later, so the host
+  must correct the order and the account's exposure and positions by hand.
+  Only a fill has been tested this way. An ack, cancel-ack or exchange
+  reject takes the same path in `ptr_fb`, which drops the frame before its
+  type matters.
+- A single-bit error in an order-key way is counted twice in
+  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
+  cycles of each other. The later op should see the earlier op's write-back
+  as it sees every other earlier change, and the counter should rise once
+  for the one corrected word. Both ops use the corrected word and the word
+  reads back corrected, so only the counter is wrong. `key_single_count_once`
+  is marked as an expected failure for this: a duplicate new order and a
+  partial fill on one bucket, matched 2 cycles after and 2 cycles before
+  the order's `c12`, add 2 for each error. The position table counts the
+  same pattern once (`position_single_neighbours`).
+- The error log gives a position error's place in the position RAM as its
+  entry, not the instrument that the table window uses as the entry's index.
+  A double-bit error in the open buy word of the position of account 1 on
+  instrument 3, found by the scrubber, is logged with entry 252, and that
+  position is held in way 0 of set 63 of bank 0. An order that reads such an
+  error logs the same kind of number (64 for account 0 on instrument 16,
+  held in way 0 of set 16, in `position_double_neighbours`). The cause,
+  table, account, reject-new and count are right, but you cannot snapshot or
+  restore the entry from the log alone. `position_scrub_log_entry` is marked
+  as an expected failure for this, and `position_double_scrub` checks the
+  rest of the report.
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
-- The write-back of a single-bit error found by a reference-table lookup is
-  dropped when its repair register is full, which leaves the word for the
-  scrubber's next pass.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
