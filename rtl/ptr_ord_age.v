@@ -58,6 +58,7 @@ module ptr_ord_age #(
   reg inflight_reg;
   reg [AGE_PTR_W-1:0] inflight_index_reg;
   reg inflight_answered_reg;
+  reg [STAMP_W-1:0] now_reg;
   reg [1:0] head_valid_reg;
   reg [AGE_PTR_W-1:0] head_index_reg[0:1];
   reg [STAMP_W-1:0] head_stamp_reg[0:1];
@@ -185,12 +186,25 @@ module ptr_ord_age #(
   assign arrive = inflight_reg && !read_double && !read_skip;
   assign read_lost = inflight_reg && read_double && !read_skip;
 
+  // Register the stamp bits of now
+  // The now port arrives late, so the age is taken from the registered copy.
+  // Resetting it to all ones keeps it exactly one count behind now after reset.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {STAMP_W{1'b1}};
+    end else begin
+      now_reg <= now[STAMP_W-1:0];
+    end
+  end
+
   // Check the oldest request against the timeout
+  // head_age is one short of the true age, so >= stands for >. An all-ones
+  // head_age is a true age that wraps to zero, which never expires.
   assign limit = (age_timeout[31:STAMP_W-1] != {(32 - STAMP_W + 1) {1'b0}}) ? LONGEST_TIMEOUT :
       age_timeout[STAMP_W-1:0];
-  assign head_age = now[STAMP_W-1:0] - head_stamp_reg[0];
+  assign head_age = now_reg - head_stamp_reg[0];
   assign head_answered = head_answered_reg[0] || mark_head[0];
-  assign head_expired = head_age > limit;
+  assign head_expired = (head_age >= limit) && !(&head_age);
   assign pop = head_valid_reg[0] && (head_answered || !enabled || head_expired);
 
   // Move pointers, count and the pending write
