@@ -166,10 +166,28 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   `u_throttle.time_reg`.
 - Layout of `ptr_ref`: hold repair in clock tree synthesis runs out of
   buffers at the data pins of the instrument-table macros (−435 ps before
-  repair, −236 ps after 9,536 buffers). The write data comes from flops in
-  `ptr_ref_table`, so the slack points at clock skew between the flops and
-  the 46 macros rather than at a port budget. The cause has not been
-  traced.
+  repair, −236 ps after 9,536 buffers). The cause is the clock tree of the
+  46 macros, which reaches them far later than the flops in
+  `ptr_ref_table` that write them. A `fakeram7` clock pin loads 25 fF, as
+  much as about 50 flop clock pins. The tool gives the macros a tree of
+  their own, hangs up to four macro pins on one leaf buffer at the centre
+  of a group up to 333 µm across, and balances that tree against the flops
+  before detailed placement has moved the leaf buffers off the macros, by
+  up to 128 µm. Changing the clustering options of
+  `clock_tree_synthesis` (group size and diameter of the macro clusters,
+  one tree for macros and flops, distance between buffers, no sink
+  clustering) still left −238 ps of hold or worse, and a macro group size of
+  one crashes the tool. No fix is in place. Driving each macro clock pin
+  from its own buffer at the pin, inserted before clock tree synthesis, is
+  the next thing to try. The clock arrivals after clock tree synthesis and
+  detailed placement of the failed run are:
+
+  | Sinks (geometry, µm) | Count | Clock arrival at BC (ps) | Clock arrival at WC (ps) |
+  |---|---|---|---|
+  | Flops that write the macros | — | 319 to 367 | 512 to 565 |
+  | Session table, `fakeram7_64x21` (5.5 × 11.2), four columns per bank | 8 | 397 to 478 | 548 to 648 |
+  | Account table, `fakeram7_64x21`, 15 columns per bank | 30 | 397 to 590 | 548 to 769 |
+  | Instrument table, `fakeram7_2048x39` (20.3 × 166.6), four columns per bank, half empty | 8 | 614 to 859 | 784 to 1,079 |
 - `ptr_exp` (66,513 cells) and `ptr_ord` (77,808 cells) are still well
   past 40,000 cells at the minimum sizes (`make gls`, its synthesis step)
   and have not been laid out. In `ptr_exp`, the 64 SECDED decoders (about
