@@ -177,10 +177,13 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   `clock_tree_synthesis` (group size and diameter of the macro clusters,
   one tree for macros and flops, distance between buffers, no sink
   clustering) still left −238 ps of hold or worse, and a macro group size of
-  one crashes the tool. No fix is in place. Driving each macro clock pin
-  from its own buffer at the pin, inserted before clock tree synthesis, is
-  the next thing to try. The clock arrivals after clock tree synthesis and
-  detailed placement of the failed run are:
+  one crashes the tool. A buffer inserted at each macro clock pin before
+  clock tree synthesis does not help either, because the tool then leaves
+  the whole clock net unbuilt (CTS-0105). No fix is in place. The next
+  things to try are a floorplan that keeps the macros next to the flops
+  with rows between them for clock buffers, and fewer macros. The clock
+  arrivals after clock tree synthesis and detailed placement of the failed
+  run are:
 
   | Sinks (geometry, µm) | Count | Clock arrival at BC (ps) | Clock arrival at WC (ps) |
   |---|---|---|---|
