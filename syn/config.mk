@@ -39,6 +39,16 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 
+# Space the 46 table macros of ptr_ref 10 um apart and keep standard cells
+# out of only 1 um around each, so that rows remain between the macros. Packed
+# macros pushed the clock tree's leaf buffers up to 128 um away after the tree
+# was balanced, and the macro clocks arrived up to 500 ps after the flops that
+# write them.
+ifeq ($(DESIGN_NAME),ptr_ref)
+export MACRO_PLACE_HALO = 10 10
+export MACRO_BLOCKAGE_HALO = 1
+endif
+
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
 # count cells per unit. The front end names each module after its instance.
 ifeq ($(PTR_KEEP_UNITS),1)
