@@ -685,9 +685,9 @@ way.
        set, read by an order on it while a fill on the other account's
        position increases 2 cycles after the order's ``c12``. The order gets
        table error, only its account goes into reject-new within 16
-       cycles, every log entry names table 4 and the account, only the two
-       ways change, and the fill is applied. A host write then clears the
-       poison
+       cycles, every log entry names table 4, the account and the
+       instrument, only the two ways change, and the fill is applied. A host
+       write then clears the poison
    * - ``position_scrub_neighbours[min]``
      - A single-bit error in the key word of one position of a shared set,
        planted 30 cycles before the scrubber's rewrite of that set, while a
@@ -722,8 +722,7 @@ way.
        reject-new. The log entry's entry field is not checked here
    * - ``position_scrub_log_entry[min]``
      - The run of ``position_double_scrub`` with the log entry's entry field
-       checked against the position's instrument. Marked as an expected
-       failure (see Known issues in the README)
+       checked against the position's instrument
    * - ``position_single_host_write[min]``
      - Two positions of one set, with single-bit errors in their key,
        executed net and open buy words planted 20 cycles before or 0, 2 or

@@ -624,6 +624,10 @@ module ptr_exp_position #(
   integer report_index;
   reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
 
+  // Name the entry by the instrument in the way's key word
+  // A way that names no position (free, or its key word uncorrectable) is
+  // named by its place instead: bank, set and way, in the same number of
+  // bits as an instrument.
   always @(*) begin
     report_owner  = {`PTR_ACCOUNT_W{1'b0}};
     report_global = 1'b0;
@@ -632,12 +636,19 @@ module ptr_exp_position #(
       if (report_way[report_index]) begin
         report_owner = d_ways_reg[report_index*WAY_W+:`PTR_ACCOUNT_W];
         report_global = d_unowned_reg[report_index] && (|report_double);
-        report_entry = {
-          {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
-          report_index[2],
-          re_set_reg[report_index[2]*SET_W+:SET_W],
-          report_index[1:0]
-        };
+        if (d_unowned_reg[report_index]) begin
+          report_entry = {
+            {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
+            report_index[2],
+            re_set_reg[report_index[2]*SET_W+:SET_W],
+            report_index[1:0]
+          };
+        end else begin
+          report_entry = {
+            {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}},
+            d_ways_reg[report_index*WAY_W+`PTR_ACCOUNT_W+:INSTR_W]
+          };
+        end
       end
     end
   end

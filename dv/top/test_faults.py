@@ -54,8 +54,7 @@ CASES = [
     ("entry_tests", "exposure_single_neighbours", "min", None, False),
     ("entry_tests", "exposure_double_scrub", "min", None, False),
     ("entry_tests", "position_double_scrub", "min", None, False),
-    ("entry_tests", "position_scrub_log_entry", "min",
-     "the error log names a position entry by its place in the position RAM, not by its instrument", False),
+    ("entry_tests", "position_scrub_log_entry", "min", None, False),
     ("entry_tests", "position_single_host_write", "min", None, False),
     ("fault_tests", "scrub_period", "max", None, True),
 ]

@@ -559,9 +559,10 @@ async def position_double_neighbours(dut):
                   f"account {account} first read in reject-new in cycle {set_at}, c12 was {c0 + 12}")
     checks.expect(not other, f"neighbour account {neighbour[0]} in reject-new in cycles {other[:4]}")
     entries = await read_log(tb)
-    found = [entry[:4] for entry in entries]
-    checks.expect(found[:1] == [(CAUSE_UNCORRECTABLE, msg.TBL_POSITION, 0, account)],
-                  f"log entries {found}, expected cause 0x02 table 4 global 0 account {account} first")
+    found = [entry[:5] for entry in entries]
+    checks.expect(found[:1] == [(CAUSE_UNCORRECTABLE, msg.TBL_POSITION, 0, account, instrument)],
+                  f"log entries {found}, expected cause 0x02 table 4 global 0 account {account} entry "
+                  f"{instrument} first")
     checks.expect(all(entry == found[0] for entry in found), f"log entries {found} name another entry")
 
     # Check that only the target's and the neighbour's ways changed

@@ -385,7 +385,6 @@ async def exp_poison_position(dut):
     bench.order(OrderOp(OPK_NEW, account, instrument, 1, 9, 100, accept=True))
     await bench.drain()
     bank, index, way = bench.model.find(account, instrument)
-    entry = (bank << (bench.model.set_bits + 2)) | (index << 2) | way
 
     def corrupt(bench):
         bench.poke_position(bank, index, way, 1, flip_bits(bench.peek_position(bank, index, way, 1), 0, 30))
@@ -397,7 +396,7 @@ async def exp_poison_position(dut):
     bench.release(FeedbackOp(account, instrument, 1, 10, 1), earliest=base)
     bench.last_order = base - 8
     bench.order(OrderOp(OPK_NEW, account, instrument, 0, 1, 1), earliest=base + 2)
-    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, account, entry))
+    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, account, instrument))
     await bench.drain()
     mark = syndrome(bench.peek_position(bank, index, way, 0))
     if mark != POISON_SYNDROME:
@@ -413,14 +412,13 @@ async def exp_poison_position(dut):
     bench.order(OrderOp(OPK_NEW, account, instrument, 1, 4, 100, accept=True))
     await bench.drain()
     bank, index, way = bench.model.find(account, instrument)
-    entry = (bank << (bench.model.set_bits + 2)) | (index << 2) | way
 
     def corrupt_again(bench):
         bench.poke_position(bank, index, way, 3, flip_bits(bench.peek_position(bank, index, way, 3), 4, 9))
         bench.model.way_at((bank, index, way)).poison = True
 
     await bench.backdoor(corrupt_again)
-    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, account, entry))
+    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, account, instrument))
     bench.host(HostOp(TBL_POSITION, HOP_SNAPSHOT, instrument, account, check_data=False))
     await bench.drain()
     for _ in range(10):
@@ -522,8 +520,7 @@ async def exp_single_errors(dut):
             bench.poke_position(bank, index, way, word,
                                 flip_bits(bench.peek_position(bank, index, way, word), bit))
             flips.append(("position", bank, index, way, word))
-            entry = (bank << (model.set_bits + 2)) | (index << 2) | way
-            bench.faults_expected.append(Fault(CAUSE_ECC_SINGLE, TBL_POSITION, account, entry))
+            bench.faults_expected.append(Fault(CAUSE_ECC_SINGLE, TBL_POSITION, account, instrument))
 
     await bench.backdoor(corrupt)
 

@@ -251,17 +251,6 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   partial fill on one bucket, matched 2 cycles after and 2 cycles before
   the order's `c12`, add 2 for each error. The position table counts the
   same pattern once (`position_single_neighbours`).
-- The error log gives a position error's place in the position RAM as its
-  entry, not the instrument that the table window uses as the entry's index.
-  A double-bit error in the open buy word of the position of account 1 on
-  instrument 3, found by the scrubber, is logged with entry 252, and that
-  position is held in way 0 of set 63 of bank 0. An order that reads such an
-  error logs the same kind of number (64 for account 0 on instrument 16,
-  held in way 0 of set 16, in `position_double_neighbours`). The cause,
-  table, account, reject-new and count are right, but you cannot snapshot or
-  restore the entry from the log alone. `position_scrub_log_entry` is marked
-  as an expected failure for this, and `position_double_scrub` checks the
-  rest of the report.
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
