@@ -450,6 +450,9 @@ table of tests says.
      - ``ptr_ref_checker``
      - The active bank changes between two inbound frames admitted 8 cycles
        apart
+   * - ``repair_second_waits``
+     - ``ptr_ref_repair_checker``
+     - A reference table holds two or more lookup repairs at once
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -518,6 +521,11 @@ way.
        for orders that read them, and a host write and swap that clear them.
        Then an error planted just before a swap, logged once and poisoned in
        both banks
+   * - ``ref_lookup_repairs_close[min]``
+     - Four pairs of an ack and an order on sessions with single-bit errors,
+       whose session lookups fall in adjacent cycles while a swap copy
+       repairs 56 planted errors: every pair entry reads back corrected
+       before the copy reaches it, and each error is counted once
    * - ``double_swap[min]``
      - A second swap keeps the first swap's changes
    * - ``host_write_vs_scrub[min]``
@@ -613,6 +621,17 @@ way.
        scope goes into reject-new while the session's account does not. A
        global clear alone lets the account trade, and after the entry is
        rewritten the session's inbound number is the one it had
+   * - ``feedback_poisoned_session[min]``
+     - A fill of an acknowledged order, with a double-bit error planted in
+       the session entry as its first beat arrives. The flipped data bit
+       turns the account field into another configured account. The fill is
+       dropped, the session table and the feedback path each log a global
+       entry, the global scope goes into reject-new while the session's
+       account does not, and neither account's exposure changes.
+       ``CNT_FB_RX``, ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` go up by 1, 2
+       and 3 once the scrubber has also logged the entry, and the expected
+       feedback number stays. After the entry is rewritten, a cancel-ack of
+       the order is applied and reported as a sequence gap of the account
    * - ``clear_way_race[min]``
      - Clear way of an occupied key way against a cancel, a new order with
        the held order's ID, a new order that takes the freed way again and a
@@ -623,6 +642,99 @@ way.
        idle ``TBL_STATUS`` read, and every message kind must show both. The
        model applies the clear at the point the outcome gives and checks the
        answers, faults and exposure that follow
+   * - ``key_single_neighbours[min]``
+     - The 18 orders of ``full_bucket_reject`` fill one key's buckets, the
+       order in way 1 of its bank 0 bucket is cancelled, and the key then
+       goes into that way and out again three times. Before each round a
+       single-bit error is planted in another way of the bucket. A placement
+       reads it with a partial fill of a third way matched 2 cycles before,
+       2 after or 4 after its ``c12``, and a delete (the key's cancel-ack)
+       is matched at those offsets from a duplicate new order that reads the
+       bucket. The corrupted word must read back corrected, way 1 must hold
+       the key or be empty as the round gives, no other way may change, and
+       each error must add 1 or 2 to ``CNT_ECC_SINGLE`` with no fault
+   * - ``key_single_count_once[min]``
+     - A single-bit error in one way of a full bucket read by a duplicate
+       new order and a partial fill matched 2 cycles after and before its
+       ``c12``. Each error must add exactly 1 to ``CNT_ECC_SINGLE``. Marked
+       as an expected failure (see Known issues in the README)
+   * - ``key_double_neighbours[min]``
+     - A double-bit error in the slot word of one way of a full bucket, read
+       by a cancel of that way's order while the cancel-ack of another order
+       of the bucket is matched 2 cycles after the cancel's ``c12``. The
+       cancel gets table error, the global scope goes into reject-new
+       within 16 cycles, every log entry names table 11 and the bucket, the
+       other order's way is emptied and no other way changes
+   * - ``key_scrub_neighbours[min]``
+     - After the scrubber's period is measured on a single-bit error in one
+       way of the bucket, the key of ``key_single_neighbours`` is placed and
+       deleted with its table op from 14 cycles before to 2 cycles after
+       the scrubber's rewrite of that way, with the error planted 40 cycles
+       ahead. The checks are those of ``key_single_neighbours``
+   * - ``position_single_neighbours[min]``
+     - Resting buys on 200 positions find two accounts' positions in one set.
+       Six single-bit errors are planted in the key, executed net, open buy
+       and open sell words of either position, each read by an order on the
+       first position while a fill on the same or the other position has its
+       increase 2 cycles before, 2 after or 4 after the order's ``c12``.
+       Only the two ways may change, a key word must read back corrected,
+       every value must match the model, and ``CNT_ECC_SINGLE`` must rise by
+       exactly one per error with no fault
+   * - ``position_double_neighbours[min]``
+     - A double-bit error in the open buy word of one position of a shared
+       set, read by an order on it while a fill on the other account's
+       position increases 2 cycles after the order's ``c12``. The order gets
+       table error, only its account goes into reject-new within 16
+       cycles, every log entry names table 4, the account and the
+       instrument, only the two ways change, and the fill is applied. A host
+       write then clears the poison
+   * - ``position_scrub_neighbours[min]``
+     - A single-bit error in the key word of one position of a shared set,
+       planted 30 cycles before the scrubber's rewrite of that set, while a
+       fill on the other position increases from 14 cycles before to 2
+       cycles after the rewrite. Only the filled way may change and
+       ``CNT_ECC_SINGLE`` must rise by exactly one
+   * - ``exposure_single_neighbours[min]``
+     - Seven acknowledged sells rest on one account. Six single-bit errors
+       are planted in the low or high word of its executed sell or open
+       sell, each read by a new sell on the account while a fill's increase
+       or a cancel-ack's release lands 2 cycles before, 2 after or 4 after
+       the order's ``c12``. The release's landing is found from the cycle it
+       reaches the RAM, less the latency of an order's update. The flipped
+       bit is a high data bit, so the order passes its credit check only if
+       it uses the corrected word. Every order must be forwarded, the entry
+       must hold the value of all updates in good code words 80 cycles after
+       ``c0``, no other account may change, and ``CNT_ECC_SINGLE`` must rise
+       by exactly one per error with no fault
+   * - ``exposure_double_scrub[min]``
+     - A double-bit error in the open buy word of an account with resting
+       orders, planted 40 cycles before the scrubber's measured visit on a
+       quiet gate. Only that account goes into reject-new, within 16 cycles
+       of the visit, ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` rise by one, the
+       log holds one entry (cause 0x02, table 3, global 0, the account as
+       account and entry), no other exposure or position word changes and
+       no frame leaves. Orders on the account then get table error, an order
+       of another account is forwarded, and a host write clears the poison
+   * - ``position_double_scrub[min]``
+     - The same for the open buy word of one position of the account. Only
+       the words of that way may change, the order on the position gets
+       table error and an order on another position of the account gets
+       reject-new. The log entry's entry field is not checked here
+   * - ``position_scrub_log_entry[min]``
+     - The run of ``position_double_scrub`` with the log entry's entry field
+       checked against the position's instrument
+   * - ``position_single_host_write[min]``
+     - Two positions of one set, with single-bit errors in their key,
+       executed net and open buy words planted 20 cycles before or 0, 2 or
+       4 cycles after the ``TBL_CMD`` write of a host write to one of them,
+       including a write of zero quantities that frees the way and a write
+       that places it again. Both positions must read back as written or as
+       they were, every error left in place must read back corrected, and
+       ``CNT_ECC_SINGLE`` must rise by exactly one for an error planted
+       before the command in the other position, and by at most one
+       otherwise, because the write of the set overwrites a flip made after
+       its read. A position invalidate completes with bad command, changes
+       nothing and leaves the error to the scrubber, which counts it once
 
 Coverage
 --------
@@ -860,6 +972,13 @@ The following are not exercised by any top-level test:
 * session reset and host writes to live tables while traffic is in flight
   (the model treats them as taking effect at their write cycle);
 * a swap while messages are in flight on the maximum build.
+* a double-bit error in a position key word found by the scrubber, whose
+  owner is unknown;
+* whether the scrubber logs a poisoned exposure or position entry again on
+  later passes, which the specification states only for session and account
+  entries (``exposure_double_scrub`` and ``position_double_scrub`` log the
+  counters after a second pass but do not check them);
+* host writes of an exposure entry next to a single-bit error.
 
 Known failures
 --------------

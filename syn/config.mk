@@ -39,16 +39,28 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 
+# Space the 46 table macros of ptr_ref 10 um apart and keep standard cells
+# out of only 1 um around each, so that rows remain between the macros. Packed
+# macros pushed the clock tree's leaf buffers up to 128 um away after the tree
+# was balanced, and the macro clocks arrived up to 500 ps after the flops that
+# write them.
+ifeq ($(DESIGN_NAME),ptr_ref)
+export MACRO_PLACE_HALO = 10 10
+export MACRO_BLOCKAGE_HALO = 1
+endif
+
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
 # count cells per unit. The front end names each module after its instance.
 ifeq ($(PTR_KEEP_UNITS),1)
 export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
 endif
 
-# Repair hold with 15 ps to spare, because detailed routing moves the
-# slack at the macro data pins by several picoseconds after repair (a
-# 5 ps margin left -0.8 ps at BC on a routed unit)
-export HOLD_SLACK_MARGIN = 15
+# Repair hold with 10 ps to spare, because detailed routing moves the
+# slack at the macro data pins by several picoseconds after repair (a 5 ps
+# margin left -0.8 ps at BC on a routed unit). With 15 ps, repair in clock
+# tree synthesis reached the resizer's buffer limit on ptr_ingress, whose
+# tightest flop allows only about 13 ps before setup suffers.
+export HOLD_SLACK_MARGIN = 10
 
 # Report slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl

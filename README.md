@@ -166,29 +166,51 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   `u_throttle.time_reg`.
 - Layout of `ptr_ref`: hold repair in clock tree synthesis runs out of
   buffers at the data pins of the instrument-table macros (−435 ps before
-  repair, −236 ps after 9,536 buffers). The write data comes from flops in
-  `ptr_ref_table`, so the slack points at clock skew between the flops and
-  the 46 macros rather than at a port budget. The cause has not been
-  traced.
-- `ptr_exp` (66,513 cells, `make gls`, its synthesis step) and `ptr_ord`
-  (59,980 cells and 51 macros synthesized alone, 74,899 before its key
-  records were reduced) are still past 40,000 cells at the minimum sizes
-  and have not been laid out. In `ptr_exp`, the 64 SECDED decoders (about
-  15,000 cells) are needed because every word of both position sets is checked,
-  counted and written back, and the rest of the position table is three
-  copies of both sets and 56 write encoders. Per-way RAMs with write
-  enables would remove most of that, but would change how corrected words
-  are written back. In `ptr_ord`, every key word now has its own write
-  enable and a record keeps per-way search state rather than whole
-  buckets, but each of the five records still holds the 816 field bits of
-  the words its lookup may have corrected, because a corrected word goes
-  back whole when the record commits. Synthesized with its submodules
-  kept, `ptr_ord` has 74,512 cells (93,741 before): each record about
-  4,600 (8,453 before), the key table with its SECDED coders and search
-  14,171, the data-table pipeline 12,679, the six fault queues 7,904 and
-  the key write-back stage 6,144. The `make gls` and `make synth` figures
-  above were taken before that change. No size below the minimum has been
-  tried.
+  repair, −236 ps after 9,536 buffers). The cause is the clock tree of the
+  46 macros, which reaches them far later than the flops in
+  `ptr_ref_table` that write them. A `fakeram7` clock pin loads 25 fF, as
+  much as about 50 flop clock pins. The tool gives the macros a tree of
+  their own, hangs up to four macro pins on one leaf buffer at the centre
+  of a group up to 333 µm across, and balances that tree against the flops
+  before detailed placement has moved the leaf buffers off the macros, by
+  up to 128 µm. Changing the clustering options of
+  `clock_tree_synthesis` (group size and diameter of the macro clusters,
+  one tree for macros and flops, distance between buffers, no sink
+  clustering) still left −238 ps of hold or worse, and a macro group size of
+  one crashes the tool. A buffer inserted at each macro clock pin before
+  clock tree synthesis does not help either, because the tool then leaves
+  the whole clock net unbuilt (CTS-0105). No fix is in place. The next
+  things to try are a floorplan that keeps the macros next to the flops
+  with rows between them for clock buffers, and fewer macros. The clock
+  arrivals after clock tree synthesis and detailed placement of the failed
+  run are:
+
+  | Sinks (geometry, µm) | Count | Clock arrival at BC (ps) | Clock arrival at WC (ps) |
+  |---|---|---|---|
+  | Flops that write the macros | — | 319 to 367 | 512 to 565 |
+  | Session table, `fakeram7_64x21` (5.5 × 11.2), four columns per bank | 8 | 397 to 478 | 548 to 648 |
+  | Account table, `fakeram7_64x21`, 15 columns per bank | 30 | 397 to 590 | 548 to 769 |
+  | Instrument table, `fakeram7_2048x39` (20.3 × 166.6), four columns per bank, half empty | 8 | 614 to 859 | 784 to 1,079 |
+- `ptr_exp` (57,437 cells) and `ptr_ord` (59,980 cells) are still past
+  40,000 cells at the minimum sizes (the flow's `synth` step of each unit
+  alone, `DESIGN_NAME=ptr_exp` or `ptr_ord`) and have not been laid out.
+  They were 66,162 and 74,899 cells before the changes below. The position
+  table of `ptr_exp` now keeps each way in its own RAM, writes only the
+  ways an op changed or corrected, and forwards single ways. What is left
+  of it is needed while every word of both sets is checked, counted and
+  written back by every op: 56 decoders (about 13,300 cells), 56 write
+  encoders (about 4,000) and four copies of both sets that carry the words
+  as read to the write cycle (7,200 flops). The exposure table is about
+  14,000 cells. In `ptr_ord`, every key word now has its own write enable
+  and a record keeps per-way search state rather than whole buckets, but
+  each of the five records still holds the 816 field bits of the words its
+  lookup may have corrected, because a corrected word goes back whole when
+  the record commits. Synthesized with its submodules kept, `ptr_ord` has
+  74,512 cells (93,741 before): each record about 4,600 (8,453 before), the
+  key table with its SECDED coders and search 14,171, the data-table
+  pipeline 12,679, the six fault queues 7,904 and the key write-back stage
+  6,144. The `make gls` and `make synth` figures above were taken before
+  these changes. No size below the minimum has been tried.
 - Order key write-back: a key word that turns bad between the lookups of
   two records on the same bucket is seen only by the second, and is
   written back when that record commits. The first record's writes leave
@@ -235,21 +257,34 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   level and pass:
   `seq_error_generated_cancel` (an outbound sequence error read by a mass
   cancel's generated cancel), `seq_error_poisoned_session` (inbound and
-  client sequence errors on frames whose session entry is uncorrectable)
-  and `clear_way_race` (clear way against a cancel, a duplicate new order, a
-  new order that takes the cleared way and a fill, from surely before to
-  surely after the command). The scrubber passes a sequence entry far
-  sooner than the walker sends a cancel, so `seq_error_generated_cancel`
-  plants the error again after every scrubber rewrite and the global scope
-  also goes into reject-new during that test. A feedback frame whose
-  session entry is uncorrectable is not tested, because the specification
-  does not say whether it is dropped as a bad session or applied.
+  client sequence errors on frames whose session entry is uncorrectable),
+  `feedback_poisoned_session` (a fill whose session entry turns
+  uncorrectable as it arrives) and `clear_way_race` (clear way against a
+  cancel, a duplicate new order, a new order that takes the cleared way and
+  a fill, from surely before to surely after the command). The scrubber
+  passes a sequence entry far sooner than the walker sends a cancel, so
+  `seq_error_generated_cancel` plants the error again after every scrubber
+  rewrite and the global scope also goes into reject-new during that test.
+- A feedback frame whose session entry is uncorrectable is dropped, logged
+  and puts the global scope into reject-new, as the specification says. The
+  gate has no way to apply the lost fill or cancel-ack later, so the host
+  must correct the order and the account's exposure and positions by hand.
+  Only a fill has been tested this way. An ack, cancel-ack or exchange
+  reject takes the same path in `ptr_fb`, which drops the frame before its
+  type matters.
+- A single-bit error in an order-key way is counted twice in
+  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
+  cycles of each other. The later op should see the earlier op's write-back
+  as it sees every other earlier change, and the counter should rise once
+  for the one corrected word. Both ops use the corrected word and the word
+  reads back corrected, so only the counter is wrong. `key_single_count_once`
+  is marked as an expected failure for this: a duplicate new order and a
+  partial fill on one bucket, matched 2 cycles after and 2 cycles before
+  the order's `c12`, add 2 for each error. The position table counts the
+  same pattern once (`position_single_neighbours`).
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
-- The write-back of a single-bit error found by a reference-table lookup is
-  dropped when its repair register is full, which leaves the word for the
-  scrubber's next pass.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
