@@ -108,7 +108,7 @@ Other targets run outside CI:
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_ref` 36,284 and 46, `ptr_ctl` 28,104, `ptr_fb` 26,193 and 2, `ptr_chk` 18,893 and 4, `ptr_egress` 15,903 and 6, `ptr_ingress` 6,159 and 2 | `make pnr` (its synthesis step) |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 | `make pnr` (its synthesis step) |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
@@ -119,23 +119,36 @@ Other targets run outside CI:
 ### Unit layouts
 
 Each unit is laid out alone at the minimum sizes (64 sessions, 1,024
-instruments, 4,096 orders) by `make pnr PNR_UNITS=<unit>`, with two threads
-per run. One run, the second of `ptr_ingress`, went through the whole flow,
-and its row gives the figures of `syn/pnr_report.py` at both corners. The
-other rows give the flow's own figures after the last step that finished,
-at the WC corner. Times are in ps.
+instruments, 4,096 orders) by `make pnr PNR_UNITS=<unit>`. A run that went
+through the whole flow gives the figures of `syn/pnr_report.py` at both
+corners. A run that stopped gives the flow's own figures after its last
+finished step, at the WC corner. Runs were made two to four at a time, with
+two or three threads each, on a shared eight-core host with 24 GB, and
+memory decided how many could route at once. Times are in ps.
 
-| Unit | Attempt | Cells (macros) after the last step | Last step finished | Setup WNS / TNS | Hold WNS / TNS | Detailed routing | Make target |
-|---|---|---|---|---|---|---|---|
-| `ptr_ingress` | 1 | 8,236 (2) | Global routing | −477 / −933 | +5.4 / 0 | Stopped after the first pass, 1,454 violations | `make pnr PNR_UNITS=ptr_ingress` |
-| `ptr_ingress` | 2 | 8,236 (2), 1,161 µm² | Whole flow | WC +48.0 / 0, BC +200.2 / 0 | WC +39.6 / 0, BC −0.8 / −2.9 | Done: 0 DRC violations, 0 unrouted nets | `make pnr PNR_UNITS=ptr_ingress` |
-| `ptr_egress` | 1 | 15,914 (6) | Floorplan | +211.6 / 0 | −61.8 / −17,715 | Not reached: hold repair in clock tree synthesis stopped at the resizer's buffer limit | `make pnr PNR_UNITS=ptr_egress` |
-| `ptr_egress` | 2 | 20,799 (6) | Global routing | +125.9 / 0 | +3.6 / 0 | Stopped at its start | `make pnr PNR_UNITS=ptr_egress` |
-| `ptr_ctl` | 1 | 33,510 (0) | Global routing | −498.7 | — | Stopped at its start | `make pnr PNR_UNITS=ptr_ctl` |
-| `ptr_ctl` | 2 | 32,468 (0) | Global routing | +50.2 / 0 | +5.0 / 0 | Stopped at 10% of the first pass, 0 violations | `make pnr PNR_UNITS=ptr_ctl` |
-| `ptr_chk` | 1 | 23,406 (4) | Global routing | −1.8 / −1.8 | +4.6 / 0 | Killed by the host's memory limit at 90% of the first pass, 1,736 violations | `make pnr PNR_UNITS=ptr_chk` |
-| `ptr_fb` | 1 | 30,532 (2) | Global routing | +15.9 / 0 | +5.0 / 0 | Stopped at 40% of the first pass, 971 violations | `make pnr PNR_UNITS=ptr_fb` |
-| `ptr_ref` | 1 | 36,284 (46) | Floorplan | +242.3 / 0 | −34.8 / −59,687 | Not reached: hold repair in clock tree synthesis stopped at the resizer's buffer limit, −235.5 ps left after 9,536 buffers | `make pnr PNR_UNITS=ptr_ref` |
+| Unit | Attempt | Revision and settings | Cells (macros) | Last step finished | Setup WNS / TNS | Hold WNS / TNS | Routing | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `ptr_ingress` | 1 | Before `gc_pending` was registered, hold margin 5 ps | 8,236 (2) | Global routing | −477 / −933 | +5.4 / 0 | First pass stopped, 1,454 violations | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 2 | Hold margin 5 ps | 8,236 (2), 1,161 µm² | Whole flow | WC +48.0 / 0, BC +200.2 / 0 | WC +39.6 / 0, BC −0.8 / −2.9 | 0 DRC, 0 unrouted | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 3 | Hold margin 15 ps | 5,891 after synthesis | Placement | — | Hold repair in clock tree synthesis stopped at the resizer's buffer limit (1,373 buffers) | Not reached | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 4 | Hold margin 10 ps | 8,380 (2), 1,172 µm² | Whole flow | WC +47.8 / 0, BC +200.5 / 0 | WC +42.6 / 0, BC +0.2 / 0 | 0 DRC, 0 unrouted | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_egress` | 1 | Before the payload beats were registered | 15,914 (6) | Placement | +211.6 / 0 | −61.8 / −17,715 | Not reached: hold repair in clock tree synthesis stopped at the buffer limit | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_egress` | 2 | Hold margin 5 ps | 20,799 (6) after global routing | Fill; the final report stopped at the power-grid check | WC +132.5 / 0, BC +248.0 / 0 | WC +25.6 / 0, BC −6.8 / −118.0 | 0 DRC, 0 unrouted | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_ctl` | 1 | Before `gate_ready` was registered | 33,510 (0) | Global routing | −498.7 | — | Not finished | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_ctl` | 2 | Hold margin 5 ps, `gc_pending` on the split budget | 32,468 (0) | Global routing | +50.2 / 0 | +5.0 / 0 | Stopped at 90% of the first pass with 8,425 violations, using 12.8 GB | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_chk` | 1 | Before `now` was registered in the throttle, hold margin 5 ps | 23,406 (4) | Global routing | −1.8 / −1.8 | +4.6 / 0 | Killed by the host's memory limit at 90% of the first pass, 1,736 violations | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_chk` | 2 | Hold margin 10 ps | 24,259 (4) | Global routing | +54.5 / 0 | +10.0 / 0 | Stopped at 60% of the second pass with 1,682 violations, to free the host for the other checks | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_fb` | 1 | Hold margin 5 ps, `gc_pending` on the split budget | 30,532 (2) | Global routing | +15.9 / 0 | +5.0 / 0 | Stopped twice in the first pass, at 40% with 971 violations | `make pnr PNR_UNITS=ptr_fb` |
+| `ptr_ref` | 1 | Hold margin 5 ps | 36,284 (46) | Placement | +242.3 / 0 | −34.8 / −59,687 | Not reached: hold repair in clock tree synthesis stopped at the buffer limit, −235.5 ps left after 9,536 buffers | `make pnr PNR_UNITS=ptr_ref` |
+| `ptr_ref` | 2 | Hold margin 10 ps, macros 10 µm apart | 67,108 (46) after clock tree synthesis, with 6,355 hold buffers | Clock tree synthesis | +26.6 / 0 | +10.0 / 0 | REF_ROUTING | `make pnr PNR_UNITS=ptr_ref` |
+
+The second run of `ptr_egress` was routed in two sittings: its detailed
+routing was started again from the stored global route, and its corner
+figures were read from the final database with `syn/corners.tcl`, because
+the flow's final report stopped first. The second runs of `ptr_ctl` and
+the first of `ptr_fb` were made from a revision whose SDC put `gc_pending`
+on the split budget (input delay 1,380 ps rather than 600 ps), which is
+stricter for these units. Their RTL is that of this revision.
 
 `ptr_exp` and `ptr_ord` have not been laid out, because each is still far
 past the unit size that the flow lays out in an hour (see Known issues).
@@ -149,41 +162,54 @@ exposure and position pipelines lost registers that only copied host data
 or held a value for one cycle. The `make gls` synthesis step gave 384,682
 cells for `ptr_top` at the minimum sizes before these changes, with
 `ptr_ord` 97,314, `ptr_exp` 80,651, `ptr_egress` 68,243 and `ptr_ingress`
-18,177.
+18,177. After that, the position table of `ptr_exp` was given one RAM per
+way and `ptr_ord` one write enable per key word, which took the flow's
+synthesis step of each unit alone from 66,162 to 57,437 cells and from
+74,899 to 59,980 cells. The `make gls` and `make synth` figures in the
+table above were measured before these two changes, the lookup repair
+queue of `ptr_ref_table`, the registered `now` in the throttle and the age
+queue, and the instrument number in the position error log, and have not
+been measured again.
 
 ## Known issues
 
 - Layout: the release check of `make pnr` (every net routed, no router
-  DRC violation, no negative setup or hold slack at WC and BC) is not met
-  for any unit. `ptr_ingress` is routed with no DRC violation and no
-  unrouted net, and misses only by −0.8 ps of hold at BC (−2.9 ps total);
-  that path has not been looked at. The other runs of the table above were
-  made side by side with two threads each on a loaded host, and their
-  detailed routing did not finish in the time available. Six units have
-  had one or two attempts. The figures after global routing are clean for
-  `ptr_egress`, `ptr_ctl` and `ptr_fb`. `ptr_chk` is 1.8 ps short of setup after global routing, on
-  the path from `now` through the token-bucket time arithmetic into
-  `u_throttle.time_reg`.
-- Layout of `ptr_ref`: hold repair in clock tree synthesis runs out of
-  buffers at the data pins of the instrument-table macros (−435 ps before
-  repair, −236 ps after 9,536 buffers). The cause is the clock tree of the
-  46 macros, which reaches them far later than the flops in
-  `ptr_ref_table` that write them. A `fakeram7` clock pin loads 25 fF, as
-  much as about 50 flop clock pins. The tool gives the macros a tree of
-  their own, hangs up to four macro pins on one leaf buffer at the centre
-  of a group up to 333 µm across, and balances that tree against the flops
-  before detailed placement has moved the leaf buffers off the macros, by
-  up to 128 µm. Changing the clustering options of
-  `clock_tree_synthesis` (group size and diameter of the macro clusters,
-  one tree for macros and flops, distance between buffers, no sink
-  clustering) still left −238 ps of hold or worse, and a macro group size of
-  one crashes the tool. A buffer inserted at each macro clock pin before
-  clock tree synthesis does not help either, because the tool then leaves
-  the whole clock net unbuilt (CTS-0105). No fix is in place. The next
-  things to try are a floorplan that keeps the macros next to the flops
-  with rows between them for clock buffers, and fewer macros. The clock
-  arrivals after clock tree synthesis and detailed placement of the failed
-  run are:
+  DRC violation, no negative setup or hold slack at WC and BC) is met by
+  `ptr_ingress` alone (its fourth run). Every other unit has had two
+  attempts or more except `ptr_fb`, `ptr_exp` and `ptr_ord`, and none is
+  clean. Their best figures are in the table of unit layouts: `ptr_egress`
+  is routed with no DRC violation and no unrouted net but misses hold at
+  BC by 6.8 ps (its run repaired hold with the older 5 ps margin) and
+  fails the flow's power-grid check, `ptr_chk` and `ptr_ctl` are clean
+  after global routing and did not finish detailed routing, `ptr_fb` is
+  clean after global routing with one unfinished attempt, and `ptr_ref`
+  now passes clock tree synthesis but was not routed. Detailed routing of
+  a 20,000 to 30,000-cell unit took one and a half to two hours and 7 to
+  13 GB here, so no more than two could route at once.
+- Layout of `ptr_egress`: the flow's power-grid check (PSM-0069) finds the
+  VDD pins of two sequence-table macros (`fakeram7_64x21`, 5.4 µm wide)
+  unconnected. The platform's power grid joins a macro's M4 pins to M5
+  stripes at a 5.4 µm pitch, so whether a stripe lands on so narrow a
+  macro depends on where the macro is placed. The run of `ptr_ingress`,
+  with two macros of the same kind, passed the check. No fix has been
+  tried; a power grid of the project's own with denser M5 stripes over the
+  macros is the likely one.
+- Layout of `ptr_ref`: its first run failed in clock tree synthesis,
+  because hold repair at the data pins of the instrument-table macros ran
+  out of buffers (−435 ps before repair, −236 ps after 9,536 buffers). The
+  cause is the clock tree of the 46 macros, which reached them far later
+  than the flops in `ptr_ref_table` that write them. A `fakeram7` clock pin
+  loads 25 fF, as much as about 50 flop clock pins. The tool gives the
+  macros a tree of their own, hangs up to four macro pins on one leaf
+  buffer at the centre of a group up to 333 µm across, and balances that
+  tree against the flops before detailed placement has moved the leaf
+  buffers off the macros, by up to 128 µm, because the macros were packed
+  with no rows between them. Changing the clustering options of
+  `clock_tree_synthesis` left −238 ps of hold or worse. `syn/config.mk` now
+  places the macros of `ptr_ref` 10 µm apart with a 1 µm blockage, and the
+  second run passed clock tree synthesis with hold met (6,355 hold
+  buffers, setup +26.6 ps). It was not routed. The clock arrivals of the
+  first run after clock tree synthesis and detailed placement were:
 
   | Sinks (geometry, µm) | Count | Clock arrival at BC (ps) | Clock arrival at WC (ps) |
   |---|---|---|---|
@@ -216,12 +242,14 @@ cells for `ptr_top` at the minimum sizes before these changes, with
   written back when that record commits. The first record's writes leave
   it as it is, where they used to rewrite the whole bucket, so a lookup in
   between counts the error again.
-- Earlier layout attempts found three paths that crossed units in one
-  cycle or drove a macro straight from a port, and each is now fixed in
-  the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
-  registered from next state in `ptr_egress`, and the egress payload beats
-  are registered before the register-file macros. The second attempts of
-  `ptr_ctl`, `ptr_ingress` and `ptr_egress` include these fixes.
+- Earlier layout attempts found four failing paths, and each is now fixed
+  in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
+  registered from next state in `ptr_egress`, the egress payload beats are
+  registered before the register-file macros, and the throttle of
+  `ptr_chk` registers `now` before its 64-bit decrement. The age queue of
+  `ptr_ord` got the same treatment before any layout of that unit, because
+  it subtracted and compared `now` in the cycle the port arrives. The later
+  attempts of each unit include these fixes.
 - An older netlist, of the RTL just after the sequence tables were given
   one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
   in cycle 5,554. That netlist was not kept and the X was not traced. The
