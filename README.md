@@ -140,7 +140,7 @@ memory decided how many could route at once. Times are in ps.
 | `ptr_chk` | 2 | Hold margin 10 ps | 24,259 (4) | Global routing | +54.5 / 0 | +10.0 / 0 | Stopped at 60% of the second pass with 1,682 violations, to free the host for the other checks | `make pnr PNR_UNITS=ptr_chk` |
 | `ptr_fb` | 1 | Hold margin 5 ps, `gc_pending` on the split budget | 30,532 (2) | Global routing | +15.9 / 0 | +5.0 / 0 | Stopped twice in the first pass, at 40% with 971 violations | `make pnr PNR_UNITS=ptr_fb` |
 | `ptr_ref` | 1 | Hold margin 5 ps | 36,284 (46) | Placement | +242.3 / 0 | −34.8 / −59,687 | Not reached: hold repair in clock tree synthesis stopped at the buffer limit, −235.5 ps left after 9,536 buffers | `make pnr PNR_UNITS=ptr_ref` |
-| `ptr_ref` | 2 | Hold margin 10 ps, macros 10 µm apart | 67,108 (46) after clock tree synthesis, with 6,355 hold buffers | Clock tree synthesis | +26.6 / 0 | +10.0 / 0 | REF_ROUTING | `make pnr PNR_UNITS=ptr_ref` |
+| `ptr_ref` | 2 | Hold margin 10 ps, macros 10 µm apart | 67,296 (46), with 6,529 hold buffers | Global routing | +10.3 / 0 | +10.0 / 0 | Stopped at the start of detailed routing, to free the host for the other checks | `make pnr PNR_UNITS=ptr_ref` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -175,17 +175,16 @@ been measured again.
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC) is met by
-  `ptr_ingress` alone (its fourth run). Every other unit has had two
-  attempts or more except `ptr_fb`, `ptr_exp` and `ptr_ord`, and none is
-  clean. Their best figures are in the table of unit layouts: `ptr_egress`
-  is routed with no DRC violation and no unrouted net but misses hold at
-  BC by 6.8 ps (its run repaired hold with the older 5 ps margin) and
-  fails the flow's power-grid check, `ptr_chk` and `ptr_ctl` are clean
-  after global routing and did not finish detailed routing, `ptr_fb` is
-  clean after global routing with one unfinished attempt, and `ptr_ref`
-  now passes clock tree synthesis but was not routed. Detailed routing of
-  a 20,000 to 30,000-cell unit took one and a half to two hours and 7 to
-  13 GB here, so no more than two could route at once.
+  `ptr_ingress` alone (its fourth run). Of the others, `ptr_egress`,
+  `ptr_ctl`, `ptr_chk` and `ptr_ref` have had two attempts each, `ptr_fb`
+  one, and `ptr_exp` and `ptr_ord` none, and none is clean. Their best
+  figures are in the table of unit layouts. `ptr_egress` is routed with no
+  DRC violation and no unrouted net, but misses hold at BC by 6.8 ps (its
+  run repaired hold with the older 5 ps margin) and fails the flow's
+  power-grid check. `ptr_chk`, `ptr_ctl`, `ptr_fb` and `ptr_ref` are clean
+  after global routing and did not finish detailed routing. Detailed
+  routing of a 20,000 to 30,000-cell unit took one and a half to two hours
+  and 7 to 13 GB here, so no more than two could route at once.
 - Layout of `ptr_egress`: the flow's power-grid check (PSM-0069) finds the
   VDD pins of two sequence-table macros (`fakeram7_64x21`, 5.4 µm wide)
   unconnected. The platform's power grid joins a macro's M4 pins to M5
@@ -207,8 +206,9 @@ been measured again.
   with no rows between them. Changing the clustering options of
   `clock_tree_synthesis` left −238 ps of hold or worse. `syn/config.mk` now
   places the macros of `ptr_ref` 10 µm apart with a 1 µm blockage, and the
-  second run passed clock tree synthesis with hold met (6,355 hold
-  buffers, setup +26.6 ps). It was not routed. The clock arrivals of the
+  second run passed clock tree synthesis and global routing with hold and
+  setup met (+10.0 ps and +10.3 ps at WC after global routing, 6,529 hold
+  buffers). Detailed routing was not run. The clock arrivals of the
   first run after clock tree synthesis and detailed placement were:
 
   | Sinks (geometry, µm) | Count | Clock arrival at BC (ps) | Clock arrival at WC (ps) |
