@@ -108,7 +108,7 @@ Other targets run outside CI:
 | Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 | `make pnr` (its synthesis step) |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2; `ptr_exp` and `ptr_ord` were measured before the instrument number in the position error log and the registered `now` in the age queue | `make pnr` (its synthesis step) |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
