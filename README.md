@@ -103,9 +103,9 @@ Other targets run outside CI:
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors | `make scrub` |
-| Line coverage of `rtl/` | 90% | 98.0% (643 of 656 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.9% (1,227 of 1,253) | `make coverage` |
-| Cover points of the verification plan | Every one hit | 40 of 40 | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.0% (649 of 662 points, 6 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.9% (1,269 of 1,296) | `make coverage` |
+| Cover points of the verification plan | Every one hit | 42 of 42 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2; `ptr_exp` and `ptr_ord` were measured before the instrument number in the position error log and the registered `now` in the age queue | `make pnr` (its synthesis step) |
@@ -266,16 +266,12 @@ been measured again.
   simulation). Row 1 is waived because its eqy proof, which passed before
   the order tracker was split, now leaves partitions open; the setup has
   not been reworked.
-- CI runs past its half-hour aim. `bash .ci/run` from a fresh clone took
-  31 minutes on an idle eight-core machine before this revision added
-  tests and units. On this revision it was run with layout and synthesis
-  runs sharing the machine: lint and elab took 4 minutes, then side by side
-  `make coverage` 32 minutes of tests, `make mutants` 30 minutes and the
-  SymbiYosys part of `make formal` 18 minutes. Its eqy part stopped at two
-  setups that could not read the new macro models; after that fix, the
-  eqy part alone passed in 20 minutes on the loaded machine. It has not
-  been timed on a two-core machine, where it will take several times as
-  long.
+- CI runs past its half-hour aim. On this revision, `bash .ci/run` from a
+  fresh clone passed in 41 minutes on an eight-core machine that one
+  layout's global routing shared for its first ten minutes. The tests of
+  `make coverage` took 32 minutes and `make mutants` 28 minutes, side by
+  side with `make formal`. It has not been timed on a two-core machine,
+  where it will take several times as long.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
