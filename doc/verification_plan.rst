@@ -820,7 +820,10 @@ beat holding ``tlast`` and ``tkeep``). The properties are those of
 ``dv/sva/ptr_formal_props.sv``, and the bind files of ``dv/sva`` attach the
 same modules to ``ptr_ingress``, ``ptr_chk``, ``ptr_egress``,
 ``ptr_exp_exposure`` and ``ptr_ord_free`` in every simulation, top-level and
-unit.
+unit. The eqy harness of ``ptr_ord_host`` also compares the op, slot, way
+and buckets of a host command only in the cycles in which ``ptr_ord`` grants
+the command the key port or the data slot, because ``ptr_ord`` uses them in
+no other cycle.
 
 .. list-table::
    :header-rows: 1

@@ -107,7 +107,7 @@ Other targets run outside CI:
 | Branch coverage of `rtl/` | 90% | 97.9% (1,269 of 1,296) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 42 of 42 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (rows 1 and 21) | `make mutants`, `make formal` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2; `ptr_exp` and `ptr_ord` were measured before the instrument number in the position error log and the registered `now` in the age queue | `make pnr` (its synthesis step) |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
@@ -258,14 +258,18 @@ been measured again.
 - The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
   Liberty. `ptr_regfile` ties the mask high on the assumption that a set
   bit is written, as the simulation model does.
-- Mutants: rows 3, 7, 8, 12, 20, 28 and 29 of `dv/mutants.tsv` are proved
+- Mutants: rows 1, 3, 7, 8, 12, 20, 28 and 29 of `dv/mutants.tsv` are proved
   equivalent by eqy in `make formal` (7 only under the phase rules of
-  `ptr_top`). Row 21 is waived because it differs only for an open order
-  whose executed quantity is above its total, which the order table never
-  holds (the `mres_open_within_total` assertion checks that in every
-  simulation). Row 1 is waived because its eqy proof, which passed before
-  the order tracker was split, now leaves partitions open; the setup has
-  not been reworked.
+  `ptr_top`, 1 only while `ptr_ctl` sends one host request at a time).
+  Row 21 is waived because it differs only for an open order whose executed
+  quantity is above its total, which the order table never holds (the
+  `mres_open_within_total` assertion checks that in every simulation). The
+  proof of row 1 covers `ptr_ord_host` alone, and its harness compares the
+  op, slot, way and buckets of a host command only in the cycles `ptr_ord`
+  grants it the key port or the data slot. It rests on a fact that it does
+  not check. `ptr_ord_pipe` keeps that slot as the expected slot of every
+  op, but reads it only in host delete and clear way ops, which issue on a
+  grant.
 - CI runs past its half-hour aim. On this revision, `bash .ci/run` from a
   fresh clone passed in 41 minutes on an eight-core machine that one
   layout's global routing shared for its first ten minutes. The tests of
