@@ -326,10 +326,68 @@ the global scope when the global bit is set.
 Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ptr_ctl`` sets the kill of the scope, then pulses ``mc_valid``. The walker
-in ``ptr_ord`` marks matches pending cancel only when ``gc_room`` covers a
-whole visit, pushes each onto ``gc_push_*``, and pulses ``mc_done`` after a
-pass that found no order of the scope open.
+``ptr_ctl`` checks an ``MC_CMD`` write and, when it is well formed, sets
+the kill of the scope and pulses ``mc_valid`` with ``mc_scope`` and
+``mc_index`` in the cycle after the write. ``ptr_ord_walk`` holds the
+requested scopes in flops: a request bit and a clean bit for every session,
+every account and the global scope. In the cycle after ``mc_valid`` the
+scope's request bit is set and its clean bit cleared.
+
+The walker issues one data op on the next slot in every spare read cycle,
+so passes follow each other without a gap. At X2 of a walker op,
+``ptr_ord_walk`` looks up the session and the account of the entry in the
+request bits. The op marks the order pending cancel and pushes it onto
+``gc_push_*`` when the entry is valid, not poisoned, not closed, has no
+request pending, is in a requested scope and ``mark_room`` holds.
+``mark_room`` is ``gc_room`` less the pushes of the last three cycles, which
+do not show in it yet. ``gc_push_scope`` is session when the session's bit
+is set, else account when the account's bit is set, else global. In the
+same cycle the op decides whether the order counts as open, and if it does
+it clears the clean bits of its session, its account and the global scope,
+whether or not they are requested.
+
+X2 of the op on slot ``NUM_ORDERS`` − 1 ends a pass. Every scope whose
+request and clean bits are both set, and which that last op did not find
+open, is done and loses its request bit. Every scope still requested has its
+clean bit set for the next pass. The first ops of the next pass may issue
+before this X2, but they reach their own X2 after it, so they see every
+scope the pass is counted for. A scope whose ``mc_valid`` comes in the
+boundary cycle itself is not counted for the new pass, because its clean
+bit is cleared. The kill of a scope stops orders at ``c15``, and an order
+accepted just before it is inserted at its ``c16``, no later than the cycle
+after the write, so it is in the table before any op of the scope's first
+pass reaches X2.
+
+``mc_busy`` is the OR of all request bits, registered together with them,
+and ``mc_kinds`` tells which kinds of scope are requested. ``ptr_ctl`` reads
+busy as ``mc_valid`` or ``mc_busy``, so that the busy bit shows from the
+cycle after the write without a gap, and sets the mass-cancel interrupt in
+the cycle after busy falls.
+
+An order whose pending request has expired does not count as open. The age
+queue answers a query at X2 with the entry's age index ``i``: the request
+is gone when it was pushed after the last cycle in which ``AGE_TIMEOUT``
+was 0 and is no longer held. With ``k = tail − i`` (0 read as
+``NUM_ORDERS``), held is ``k ≤ tail − first``, where ``first`` is the oldest
+index still in the queue (the head, else the word in flight, else the read
+pointer), and pushed after the check was last off is ``k ≤ since``, where
+``since`` counts pushes from that cycle and stops at ``NUM_ORDERS``. An
+order that still has the request pending was never answered, so the queue
+dropped it as expired or lost, and both faults are logged. On the first such
+visit the walker writes bit 31 of the order's state word (expired, hidden
+from host reads) and clears the age index's valid bit, so a late answer
+never marks a queue word that a newer request has taken. Every answer that
+clears the pending request also clears the expired bit.
+
+The gone test is exact while fewer than ``NUM_ORDERS`` requests are pushed
+between a request's push and the walker's first visit after it leaves the
+queue. The queue holds ``NUM_ORDERS / 2`` requests and takes one push per 8
+cycles on average, and a pass takes at most 4 × ``NUM_ORDERS`` cycles, so
+this holds unless the queue was full when the request expired. Past that
+limit a gone request reads as held, which delays its scope by a pass or two
+and never ends it early. The one exception is a request pending across a
+write of 0 to ``AGE_TIMEOUT`` whose order is still unanswered after
+``NUM_ORDERS`` later pushes, which reads as expired without a fault.
 
 Payload buffer
 --------------
