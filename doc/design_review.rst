@@ -4,10 +4,11 @@ Design review
 The plan was reviewed twice before design work by working concrete cases
 through it, with only the requirements and the plan at hand. The Murphi
 models of ``formal/murphi`` then checked the order protocol and the table
-pipeline, and two more faults came out of them. The table lists every
-case that held against the plan, what was changed, and the test or run that
-covers it now. Where the covering test fails, the README's known-issues list
-says so.
+pipeline, and two more faults came out of them. The plan for serving many
+mass-cancel scopes at once was reviewed in the same way, and its findings
+are the last rows of the table. The table lists every case that held against
+the plan, what was changed, and the test or run that covers it now. Where
+the covering test fails, the README's known-issues list says so.
 
 Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
 ``dv/top/test_faults.py``, unit tests by their cocotb name in ``dv/unit``.
@@ -274,3 +275,62 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        readable; otherwise it stays lost until reset.
      - ``slot_freed_once`` assertion of the ord checker in every ord unit
        and top-level test; the case itself is not forced by a test
+   * - Mass cancel of many scopes, plan review. The host writes 0 to
+       ``AGE_TIMEOUT`` and sets it again while a generated cancel is queued,
+       then 4,596 requests pass. The plan's index-distance test wraps, reads
+       the dropped cancel as expired with no fault, and its session is
+       reported done with the order live.
+     - High
+     - The index test is gone. The age queue keeps each request's data slot
+       beside it and, when it drops a request unanswered, sends the slot and
+       queue index to the order table, which marks that request expired if
+       it is still the pending one. Dropped requests never expire.
+     - ord unit ``test_mass_cancel_scopes``, ``test_age_off``
+   * - A late cancel-ack for an expired order arrives after a newer request
+       has taken the same queue word, before the walker reaches the order
+       again. The answer marks the newer request, which then leaves the
+       queue as answered, and its scope completes untimed and unlogged.
+     - High
+     - The expiry mark clears the order's queue index within about 60
+       cycles of the expiry, far before the word can be reused. An answer
+       marks a word only while its index, one bit wider than the word
+       address, is still held.
+     - ord unit ``test_mass_cancel_scopes`` (a late answer after the expiry)
+   * - A session whose cancel is never answered (age check off) keeps busy
+       set and the interrupt low, so the host can't see that a session
+       requested later is done.
+     - High
+     - Per-session and per-account pending bit arrays
+       (``MC_SESSION_PENDING``, ``MC_ACCOUNT_PENDING``), the global bit in
+       ``MC_STATUS``, and the interrupt at every pass boundary that
+       finishes a scope.
+     - ord unit ``test_mass_cancel_scopes`` (pending bits);
+       ``mass_cancel_done_raises_irq`` assertion of the ctl checker
+   * - A double-bit error lands in the only order of a pending session
+       before the walker reaches it. The walker skips the poisoned entry,
+       sends no cancel, and the session is reported done with the order
+       live at the exchange.
+     - High
+     - A poisoned data slot that may hold an order counts as open for every
+       pending scope until the host removes it.
+     - ord unit ``test_mass_cancel_poison``
+   * - The plan bounds the index wrap by one pass of pushes, but the
+       interval from a push to the first visit after its expiry is the
+       timeout plus a pass, and host ops make a pass longer. At 4,096
+       orders and a timeout of 20,000 the test reads a gone request as held.
+     - Medium
+     - No fix needed once the index test is gone (first row).
+     - None
+   * - How a write of 0 empties the age queue is not defined. Entries left
+       behind by a quick write of a new timeout later expire with faults
+       while the plan counts them as never expiring.
+     - Medium
+     - A write of 0 empties the queue in the same cycle, and the
+       specification says so.
+     - ord unit ``test_age_off``
+   * - Worked case 4.1 gives B2 as the earliest completion of a session
+       requested mid-pass, but its idle orders in slots the pass had already
+       visited are marked in P2 and are open there, so B3 is the earliest.
+     - Low
+     - The plan now says B3 when such orders exist.
+     - None

@@ -329,7 +329,7 @@ Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
 ``ptr_ctl`` checks an ``MC_CMD`` write and, when it is well formed, sets
 the kill of the scope and pulses ``mc_valid`` with ``mc_scope`` and
 ``mc_index`` in the cycle after the write. ``ptr_ord_walk`` holds the
-requested scopes in flops: a request bit and a clean bit for every session,
+pending scopes in flops: a request bit and a clean bit for every session,
 every account and the global scope. In the cycle after ``mc_valid`` the
 scope's request bit is set and its clean bit cleared.
 
@@ -338,17 +338,18 @@ so passes follow each other without a gap. At X2 of a walker op,
 ``ptr_ord_walk`` looks up the session and the account of the entry in the
 request bits. The op marks the order pending cancel and pushes it onto
 ``gc_push_*`` when the entry is valid, not poisoned, not closed, has no
-request pending, is in a requested scope and ``mark_room`` holds.
+request pending, is in a pending scope and ``mark_room`` holds.
 ``mark_room`` is ``gc_room`` less the pushes of the last three cycles, which
 do not show in it yet. ``gc_push_scope`` is session when the session's bit
 is set, else account when the account's bit is set, else global. In the
 same cycle the op decides whether the order counts as open, and if it does
 it clears the clean bits of its session, its account and the global scope,
-whether or not they are requested.
+whether or not they are pending. A poisoned entry that may hold an order
+clears every clean bit.
 
 X2 of the op on slot ``NUM_ORDERS`` − 1 ends a pass. Every scope whose
 request and clean bits are both set, and which that last op did not find
-open, is done and loses its request bit. Every scope still requested has its
+open, is done and loses its request bit. Every scope still pending has its
 clean bit set for the next pass. The first ops of the next pass may issue
 before this X2, but they reach their own X2 after it, so they see every
 scope the pass is counted for. A scope whose ``mc_valid`` comes in the
@@ -358,36 +359,47 @@ accepted just before it is inserted at its ``c16``, no later than the cycle
 after the write, so it is in the table before any op of the scope's first
 pass reaches X2.
 
-``mc_busy`` is the OR of all request bits, registered together with them,
-and ``mc_kinds`` tells which kinds of scope are requested. ``ptr_ctl`` reads
-busy as ``mc_valid`` or ``mc_busy``, so that the busy bit shows from the
-cycle after the write without a gap, and sets the mass-cancel interrupt in
-the cycle after busy falls.
+The request bits go to ``ptr_ctl`` as ``mc_session_pending``,
+``mc_account_pending`` and ``mc_global_pending``, which it reads like the
+kill arrays. ``ptr_ctl`` adds the scope of an ``mc_valid`` still in flight,
+so that a pending bit and busy show from the cycle after the write.
+``mc_done`` pulses in the cycle after a boundary that finished at least one
+scope, together with the cleared request bits, and ``ptr_ctl`` sets the
+mass-cancel interrupt from it.
 
-An order whose pending request has expired does not count as open. The age
-queue answers a query at X2 with the entry's age index ``i``: the request
-is gone when it was pushed after the last cycle in which ``AGE_TIMEOUT``
-was 0 and is no longer held. With ``k = tail − i`` (0 read as
-``NUM_ORDERS``), held is ``k ≤ tail − first``, where ``first`` is the oldest
-index still in the queue (the head, else the word in flight, else the read
-pointer), and pushed after the check was last off is ``k ≤ since``, where
-``since`` counts pushes from that cycle and stops at ``NUM_ORDERS``. An
-order that still has the request pending was never answered, so the queue
-dropped it as expired or lost, and both faults are logged. On the first such
-visit the walker writes bit 31 of the order's state word (expired, hidden
-from host reads) and clears the age index's valid bit, so a late answer
-never marks a queue word that a newer request has taken. Every answer that
-clears the pending request also clears the expired bit.
+The age queue keeps the data slot of every request in a second RAM beside
+the request words (``NUM_ORDERS / 2`` words of ``SLOT_W`` bits, SECDED
+coded), written only by pushes and read with the request word. When the
+queue drops a request unanswered (expiry, or a request word found lost by
+a read or by the scrubber), it raises the fault as before and pushes the
+slot and the queue index onto a 16-entry expiry FIFO. A slot word with an
+uncorrectable error makes the request lost with no expiry entry. The FIFO
+issues an expiry op in read cycles that carry no order op or feedback
+match, ahead of host ops and the walker. The op writes only when the order
+still has a request pending with that same queue index valid. It sets bit
+31 of the state word (expired, hidden from host reads) and clears the
+queue index's valid bit, so a late answer never marks a queue word that a
+newer request has taken. Every answer that clears the pending request also
+clears the expired bit, and the walker counts an order with a request
+pending and the expired bit set as not open.
 
-The gone test is exact while fewer than ``NUM_ORDERS`` requests are pushed
-between a request's push and the walker's first visit after it leaves the
-queue. The queue holds ``NUM_ORDERS / 2`` requests and takes one push per 8
-cycles on average, and a pass takes at most 4 × ``NUM_ORDERS`` cycles, so
-this holds unless the queue was full when the request expired. Past that
-limit a gone request reads as held, which delays its scope by a pass or two
-and never ends it early. The one exception is a request pending across a
-write of 0 to ``AGE_TIMEOUT`` whose order is still unanswered after
-``NUM_ORDERS`` later pushes, which reads as expired without a fault.
+Requests enter the queue with the admission slots of client frames and
+generated cancels, one per 8 cycles on average, and at most eleven more can
+bunch up (the eight-entry generated-cancel queue and three marks in flight).
+So the FIFO never receives more than ``W/8 + 12`` entries in any ``W``
+cycles, while it issues at least one op every 4 cycles, because the order
+op and the match take at most one read cycle each in 8. It never holds more
+than 14 entries, and an expiry op issues within about 60 cycles of its
+fault. The checker asserts that the FIFO is never full.
+
+While ``AGE_TIMEOUT`` is 0 the queue is held empty: the read pointer is set
+to the tail, the count to 0 and the head registers are cleared in every such
+cycle, and no push is taken. Orders whose requests are dropped in this way
+keep their queue index valid. An answer marks a queue word only when its
+index lies between the oldest held request and the tail, and indices run
+over ``NUM_ORDERS`` values for ``NUM_ORDERS / 2`` words, so such an answer
+marks nothing unless ``NUM_ORDERS`` requests have been pushed since the
+drop. A later answer can end the timing of a newer request early.
 
 Payload buffer
 --------------

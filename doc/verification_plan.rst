@@ -468,6 +468,23 @@ table of tests says.
      - ``ptr_io_checker``
      - Two ``s_fb`` frames start 8 cycles apart
 
+Mass cancel of many scopes is also checked by the ord unit tests, against
+the unit's own model:
+
+* ``test_mass_cancel_scopes``: a session, its account and the global scope
+  requested a third of a pass apart, every cancel answered but one. Each
+  order gets one generated cancel with the narrowest pending scope, none
+  before its scope is requested, and the pending bits and busy clear once,
+  a whole pass after the last request and within two passes of the silent
+  cancel's expiry. The same session requested again completes without a
+  second cancel, and the late answer deletes the order;
+* ``test_mass_cancel_poison``: a double-bit error in an order of a pending
+  session holds every pending scope until a clear way removes the entry;
+* ``test_age_off``: queued requests dropped by a write of 0 to
+  ``AGE_TIMEOUT``, with a new timeout written four cycles later. No expiry
+  fault follows, and a mass cancel over those orders stays pending until
+  they are answered.
+
 Fail-closed, host and directed tests
 ------------------------------------
 
@@ -536,8 +553,8 @@ way.
        cancel and one notice per open order, session kill, c24 on every
        ready outcome
    * - ``mass_cancel_late_answers[min]``
-     - The command stays busy until the exchange has answered every
-       generated cancel
+     - With the age check off, the command stays busy until the exchange
+       has answered every generated cancel
    * - ``unsolicited_cancel[min]``
      - Cancel-ack kind 0 with a cancel, a replace or nothing pending, and
        before an ack
