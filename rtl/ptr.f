@@ -43,6 +43,7 @@ rtl/ptr_egress_seq.v
 rtl/ptr_egress_stream.v
 rtl/ptr_egress.v
 rtl/ptr_ctl_kill.v
+rtl/ptr_ctl_mc.v
 rtl/ptr_ctl_errlog.v
 rtl/ptr_ctl.v
 rtl/ptr_top.v

@@ -45,8 +45,12 @@ module ptr_ctl #(
     // Mass cancel
     output wire mc_valid,
     output wire [`PTR_MC_SCOPE_W-1:0] mc_scope,
-    output wire [15:0] mc_index,
+    output wire [SESSION_W-1:0] mc_index,
+    input wire mc_busy,
+    input wire [`PTR_MC_KINDS_W-1:0] mc_kinds,
     input wire mc_done,
+    input wire [NUM_SESSIONS-1:0] mc_session_pending,
+    input wire [NUM_SESSIONS-1:0] mc_account_pending,
     // Host table access
     output wire host_req_valid,
     output wire [`PTR_TBL_W-1:0] host_req_table,
@@ -69,7 +73,6 @@ module ptr_ctl #(
   // Command word fields
   localparam TBL_CMD_TABLE_LSB = 8;
   localparam TBL_CMD_BANK = 16;
-  localparam MC_CMD_INDEX_LSB = 16;
   localparam RECOVER_CMD_GLOBAL = 2;
   localparam RECOVER_CMD_ACCOUNT_LSB = 16;
 
@@ -80,6 +83,7 @@ module ptr_ctl #(
   // Register masks for the arrays
   localparam [15:0] DATA_WORD_MASK = 16'h001C;
   localparam [15:0] KILL_WORD_MASK = 16'h007C;
+  localparam MC_CMD_INDEX_LSB = 16;
 
   // Map tables to owning units
   function [UNITS-1:0] table_owner;
@@ -169,12 +173,6 @@ module ptr_ctl #(
   reg [2:0] reset_step_reg;
   reg [`PTR_HST_W-1:0] reset_status_reg;
 
-  // Mass cancel
-  reg mc_valid_reg;
-  reg [`PTR_MC_SCOPE_W-1:0] mc_scope_reg;
-  reg [15:0] mc_index_reg;
-  reg mc_busy_reg;
-
   // Counters
   reg [31:0] ord_rx_count_reg;
   reg [31:0] forwarded_count_reg;
@@ -217,18 +215,19 @@ module ptr_ctl #(
   wire hit_session_kill = (reg_address & ~KILL_WORD_MASK) == `PTR_REG_SESSION_KILL;
   wire hit_account_kill = (reg_address & ~KILL_WORD_MASK) == `PTR_REG_ACCOUNT_KILL;
   wire hit_reject_new = (reg_address & ~KILL_WORD_MASK) == `PTR_REG_REJECT_NEW;
+  wire hit_mc_session_pending = (reg_address & ~KILL_WORD_MASK) == `PTR_REG_MC_SESSION_PENDING;
+  wire hit_mc_account_pending = (reg_address & ~KILL_WORD_MASK) == `PTR_REG_MC_ACCOUNT_PENDING;
   wire [2:0] data_word = reg_address[4:2];
   wire [4:0] kill_word = reg_address[6:2];
 
-  // Refuse commands while busy
-  // A second mass cancel is also refused while one runs, because mc_done
-  // carries no scope and could not be matched to either start.
-  wire command_write = apb_write &&
-      (hit_tbl_cmd || hit_mc_cmd || hit_recover_cmd || hit_session_reset);
-  wire command_refused = command_write && (cmd_busy_reg || (hit_mc_cmd && mc_busy_reg));
+  // Refuse commands while busy, and malformed mass cancels
+  // A mass cancel never waits for a table command, because it only sets a
+  // kill and a request bit.
+  wire mc_malformed;
+  wire command_write = apb_write && (hit_tbl_cmd || hit_recover_cmd || hit_session_reset);
+  wire command_refused = (command_write && cmd_busy_reg) || mc_malformed;
   wire tbl_cmd_write = apb_write && hit_tbl_cmd && !command_refused;
   wire reset_write = apb_write && hit_session_reset && !command_refused;
-  wire mc_write = apb_write && hit_mc_cmd && !command_refused;
   wire recover_write = apb_write && hit_recover_cmd && !command_refused;
 
   // Judge a table command
@@ -346,30 +345,44 @@ module ptr_ctl #(
     end
   end
 
-  // Start mass cancels
-  wire [`PTR_MC_SCOPE_W-1:0] mc_write_scope = s_apb_pwdata[`PTR_MC_SCOPE_W-1:0];
-  wire [15:0] mc_write_index = s_apb_pwdata[MC_CMD_INDEX_LSB+:16];
-  wire mc_start = mc_write && mc_write_scope != {`PTR_MC_SCOPE_W{1'b0}} &&
-      (mc_write_scope == `PTR_MC_GLOBAL || ~|mc_write_index[15:SESSION_W]);
-  wire mc_finish = mc_busy_reg && mc_done;
+  // Mass-cancel commands and status
+  wire mc_start;
+  wire [`PTR_MC_SCOPE_W-1:0] mc_start_scope;
+  wire [SESSION_W-1:0] mc_start_index;
+  wire [31:0] mc_session_pending_word;
+  wire [31:0] mc_account_pending_word;
+  wire [3:0] mc_status;
+  wire mc_busy_now;
+  wire mc_finish;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mc_valid_reg <= 1'b0;
-      mc_scope_reg <= {`PTR_MC_SCOPE_W{1'b0}};
-      mc_index_reg <= 16'd0;
-      mc_busy_reg  <= 1'b0;
-    end else begin
-      mc_valid_reg <= mc_start;
-      if (mc_start) begin
-        mc_scope_reg <= mc_write_scope;
-        mc_index_reg <= mc_write_index;
-        mc_busy_reg  <= 1'b1;
-      end else if (mc_finish) begin
-        mc_busy_reg <= 1'b0;
-      end
-    end
-  end
+  ptr_ctl_mc #(
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .SESSION_W(SESSION_W)
+  ) u_mc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(apb_write && hit_mc_cmd),
+      .write_scope(s_apb_pwdata[`PTR_MC_SCOPE_W-1:0]),
+      .write_index(s_apb_pwdata[MC_CMD_INDEX_LSB+:16]),
+      .malformed(mc_malformed),
+      .start(mc_start),
+      .start_scope(mc_start_scope),
+      .start_index(mc_start_index),
+      .mc_valid(mc_valid),
+      .mc_scope(mc_scope),
+      .mc_index(mc_index),
+      .mc_busy(mc_busy),
+      .mc_kinds(mc_kinds),
+      .mc_done(mc_done),
+      .mc_session_pending(mc_session_pending),
+      .mc_account_pending(mc_account_pending),
+      .read_word(kill_word),
+      .session_pending_word(mc_session_pending_word),
+      .account_pending_word(mc_account_pending_word),
+      .status(mc_status),
+      .busy(mc_busy_now),
+      .finish(mc_finish)
+  );
 
   // Kill and reject-new arrays
   wire [31:0] session_kill_word;
@@ -396,8 +409,8 @@ module ptr_ctl #(
       .control_write(apb_write && hit_control),
       .control_global_kill(s_apb_pwdata[`PTR_CONTROL_GLOBAL_KILL]),
       .mc_kill_valid(mc_start),
-      .mc_kill_scope(mc_write_scope),
-      .mc_kill_index(mc_write_index[SESSION_W-1:0]),
+      .mc_kill_scope(mc_start_scope),
+      .mc_kill_index(mc_start_index),
       .recover_valid(recover_write),
       .recover_op(s_apb_pwdata[1:0]),
       .recover_global(s_apb_pwdata[RECOVER_CMD_GLOBAL]),
@@ -580,7 +593,7 @@ module ptr_ctl #(
         read_value[`PTR_STATUS_CMD_BUSY] = cmd_busy_reg;
         read_value[`PTR_STATUS_GLOBAL_REJECT_NEW] = global_reject_new;
         read_value[`PTR_STATUS_GLOBAL_KILL] = global_kill;
-        read_value[`PTR_STATUS_MC_BUSY] = mc_busy_reg;
+        read_value[`PTR_STATUS_MC_BUSY] = mc_busy_now;
         read_value[`PTR_STATUS_LOG_NONEMPTY] = log_level != 5'd0;
       end
       `PTR_REG_CONTROL: read_value[`PTR_CONTROL_GLOBAL_KILL] = global_kill;
@@ -592,7 +605,7 @@ module ptr_ctl #(
       `PTR_REG_TBL_INDEX: read_value = tbl_index_reg;
       `PTR_REG_TBL_KEY: read_value = tbl_key_reg;
       `PTR_REG_TBL_STATUS: read_value = {24'd0, tbl_status_reg, 3'd0, cmd_busy_reg};
-      `PTR_REG_MC_STATUS: read_value = {31'd0, mc_busy_reg};
+      `PTR_REG_MC_STATUS: read_value = {28'd0, mc_status};
       `PTR_REG_RECOVER_STATUS: read_value = {31'd0, recover_refused};
       `PTR_REG_CNT_ORD_RX: read_value = ord_rx_count_reg;
       `PTR_REG_CNT_FORWARDED: read_value = forwarded_count_reg;
@@ -628,6 +641,12 @@ module ptr_ctl #(
     if (hit_reject_new) begin
       read_value = reject_new_word;
     end
+    if (hit_mc_session_pending) begin
+      read_value = mc_session_pending_word;
+    end
+    if (hit_mc_account_pending) begin
+      read_value = mc_account_pending_word;
+    end
   end
 
   // Capture read data in the setup phase
@@ -662,9 +681,6 @@ module ptr_ctl #(
   assign gate_ready = gate_ready_reg;
   assign age_timeout = age_timeout_reg;
 
-  assign mc_valid = mc_valid_reg;
-  assign mc_scope = mc_scope_reg;
-  assign mc_index = mc_index_reg;
 
   assign host_req_valid = host_valid_reg;
   assign host_req_table = host_table_reg;

@@ -121,6 +121,10 @@
 `define PTR_MC_SESSION 2'd1
 `define PTR_MC_ACCOUNT 2'd2
 `define PTR_MC_GLOBAL 2'd3
+`define PTR_MC_KINDS_W 3
+`define PTR_MC_KIND_SESSION 0
+`define PTR_MC_KIND_ACCOUNT 1
+`define PTR_MC_KIND_GLOBAL 2
 
 // Order-op kinds from ptr_chk to the order, exposure and position tables
 `define PTR_OPK_W 2
@@ -278,6 +282,8 @@
 `define PTR_REG_SESSION_KILL 16'h1000
 `define PTR_REG_ACCOUNT_KILL 16'h1800
 `define PTR_REG_REJECT_NEW 16'h2000
+`define PTR_REG_MC_SESSION_PENDING 16'h2800
+`define PTR_REG_MC_ACCOUNT_PENDING 16'h3000
 
 `define PTR_ID_VALUE 32'h5054_5201
 

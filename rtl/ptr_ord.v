@@ -60,8 +60,12 @@ module ptr_ord #(
     // Mass cancel
     input wire mc_valid,
     input wire [`PTR_MC_SCOPE_W-1:0] mc_scope,
-    input wire [15:0] mc_index,
+    input wire [SESSION_W-1:0] mc_index,
+    output wire mc_busy,
+    output wire [`PTR_MC_KINDS_W-1:0] mc_kinds,
     output wire mc_done,
+    output wire [NUM_SESSIONS-1:0] mc_session_pending,
+    output wire [NUM_SESSIONS-1:0] mc_account_pending,
     // Generated cancels to egress
     output wire gc_push_valid,
     output wire [SESSION_W-1:0] gc_push_session,
@@ -117,6 +121,8 @@ module ptr_ord #(
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
   localparam [2:0] OP_HOST_CLEAR = 3'd6;
+  localparam [2:0] OP_EXPIRE = 3'd7;
+  localparam EXPIRE_DEPTH = 16;
 
   wire read_cycle;
 
@@ -227,13 +233,29 @@ module ptr_ord #(
   wire [SLOT_W-1:0] supply_slot;
   wire age_push_valid;
   wire [SESSION_W-1:0] age_push_account;
+  wire [SLOT_W-1:0] age_push_slot;
   wire age_push_ok;
   wire [AGE_PTR_W-1:0] age_push_index;
   wire age_mark_valid;
   wire [AGE_PTR_W-1:0] age_mark_index;
+  wire expire_valid;
+  wire [SLOT_W-1:0] expire_slot;
+  wire [AGE_PTR_W-1:0] expire_index;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire expire_room;
+  wire [$clog2(EXPIRE_DEPTH+1)-1:0] expire_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire expire_pending;
+  wire [SLOT_W-1:0] expire_issue_slot;
+  wire [AGE_PTR_W-1:0] expire_issue_index;
+  wire expire_issue;
+  wire [SLOT_W-1:0] issue_expected;
   wire walk_done;
-  wire walk_epoch;
-  wire walk_leftover;
+  wire walk_open;
+  wire walk_poison;
+  wire [SESSION_W-1:0] walk_session;
+  wire [SESSION_W-1:0] walk_account;
   wire host_done;
   wire host_deleted;
   wire host_poison;
@@ -301,10 +323,8 @@ module ptr_ord #(
   // Walker and mass cancel
   wire [SLOT_W-1:0] walk_slot;
   wire [BUCKET_W-1:0] walk_bucket;
-  wire mc_active;
-  wire mc_epoch;
-  wire [`PTR_MC_SCOPE_W-1:0] mc_scope_held;
-  wire [15:0] mc_index_held;
+  wire scope_hit;
+  wire [`PTR_MC_SCOPE_W-1:0] scope_code;
   wire walk_issue;
   wire walk_key;
   wire any_lookup_first;
@@ -338,10 +358,11 @@ module ptr_ord #(
   assign any_lookup_first = match_lookup || (|order_lookup);
   assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first;
 
-  // Data slot, read cycles: order, then match, then host, then walker
+  // Data slot, read cycles: order, then match, then expiry, then host, then walker
   assign match_issue = read_cycle && match_busy_reg && !op_valid;
-  assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue;
-  assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !host_want_slot;
+  assign expire_issue = read_cycle && expire_pending && !op_valid && !match_issue;
+  assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue && !expire_pending;
+  assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !expire_pending && !host_want_slot;
   assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup;
 
   assign match_ready = match_issue;
@@ -617,7 +638,8 @@ module ptr_ord #(
   );
 
   // Choose the op issued this cycle
-  assign issue_valid = op_valid || match_issue || host_issue || walk_issue;
+  assign issue_valid = op_valid || match_issue || expire_issue || host_issue || walk_issue;
+  assign issue_expected = expire_issue ? expire_issue_index : host_slot;
 
   always @(*) begin
     issue_op = OP_WALK;
@@ -645,6 +667,10 @@ module ptr_ord #(
       issue_hit = rec_hit[issue_record];
       issue_session = match_session_reg;
       issue_clord = match_clord_reg;
+    end else if (expire_issue) begin
+      issue_op = OP_EXPIRE;
+      issue_record = REC_NONE;
+      issue_slot = expire_issue_slot;
     end else if (host_issue) begin
       issue_session = host_session;
       issue_clord   = host_clord;
@@ -684,7 +710,6 @@ module ptr_ord #(
       .issue_slot(issue_slot),
       .issue_hit(issue_hit),
       .issue_record(issue_record),
-      .issue_epoch(mc_epoch),
       .issue_session(issue_session),
       .issue_clord(issue_clord),
       .issue_order_kind(op_kind),
@@ -694,7 +719,7 @@ module ptr_ord #(
       .issue_price(op_price),
       .issue_quantity(match_issue ? match_quantity_reg : op_quantity),
       .issue_match_kind(match_kind_reg),
-      .issue_expected_slot(host_slot),
+      .issue_expected_slot(issue_expected),
       .check_record(check_record),
       .check_maybe(check_maybe),
       .check_full(check_full),
@@ -711,9 +736,8 @@ module ptr_ord #(
       .age_push_ok(age_push_ok),
       .age_push_index(age_push_index),
       .mark_room(mark_room),
-      .mc_active(mc_active),
-      .mc_scope(mc_scope_held),
-      .mc_index(mc_index_held),
+      .scope_hit(scope_hit),
+      .scope_code(scope_code),
       .commit_record_valid(commit_record_valid),
       .commit_record(commit_record),
       .commit_insert(commit_insert),
@@ -723,11 +747,14 @@ module ptr_ord #(
       .free_slot(free_slot),
       .age_push_valid(age_push_valid),
       .age_push_account(age_push_account),
+      .age_push_slot(age_push_slot),
       .age_mark_valid(age_mark_valid),
       .age_mark_index(age_mark_index),
       .walk_done(walk_done),
-      .walk_epoch(walk_epoch),
-      .walk_leftover(walk_leftover),
+      .walk_open(walk_open),
+      .walk_poison(walk_poison),
+      .walk_session(walk_session),
+      .walk_account(walk_account),
       .host_done(host_done),
       .host_deleted(host_deleted),
       .host_poison(host_poison),
@@ -790,19 +817,43 @@ module ptr_ord #(
       .age_timeout(age_timeout),
       .push_valid(age_push_valid),
       .push_account(age_push_account),
+      .push_slot(age_push_slot),
       .push_ok(age_push_ok),
       .push_index(age_push_index),
       .mark_valid(age_mark_valid),
       .mark_index(age_mark_index),
+      .expire_valid(expire_valid),
+      .expire_slot(expire_slot),
+      .expire_index(expire_index),
       .count(age_count),
       .fault_head(age_fault_head),
       .fault_read(age_fault_read),
       .fault_push(age_fault_push)
   );
 
+  // Queue expiry marks for the data table
+  // Requests arrive with admission slots, one per 8 cycles on average, and
+  // marks issue in every read cycle left by the order op and the match, so
+  // the queue stays far below its 16 entries.
+  ptr_fifo #(
+      .WIDTH(AGE_PTR_W + SLOT_W),
+      .DEPTH(EXPIRE_DEPTH)
+  ) u_expire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(expire_valid),
+      .s_ready(expire_room),
+      .s_data({expire_index, expire_slot}),
+      .m_valid(expire_pending),
+      .m_ready(expire_issue),
+      .m_data({expire_issue_index, expire_issue_slot}),
+      .level(expire_level)
+  );
+
   // Walk the table for scrub and mass cancel
   ptr_ord_walk #(
-      .NUM_ORDERS(NUM_ORDERS)
+      .NUM_ORDERS  (NUM_ORDERS),
+      .NUM_SESSIONS(NUM_SESSIONS)
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
@@ -813,14 +864,18 @@ module ptr_ord #(
       .mc_valid(mc_valid),
       .mc_scope(mc_scope),
       .mc_index(mc_index),
+      .mc_busy(mc_busy),
+      .mc_kinds(mc_kinds),
       .mc_done(mc_done),
-      .mc_active(mc_active),
-      .mc_epoch(mc_epoch),
-      .mc_scope_held(mc_scope_held),
-      .mc_index_held(mc_index_held),
+      .mc_session_pending(mc_session_pending),
+      .mc_account_pending(mc_account_pending),
       .walk_done(walk_done),
-      .walk_epoch(walk_epoch),
-      .walk_leftover(walk_leftover),
+      .walk_open(walk_open),
+      .walk_poison(walk_poison),
+      .walk_session(walk_session),
+      .walk_account(walk_account),
+      .scope_hit(scope_hit),
+      .scope_code(scope_code),
       .gc_push_valid(gc_push_valid),
       .gc_room(gc_room),
       .mark_room(mark_room)

@@ -6,7 +6,8 @@ module ptr_ord_age #(
     parameter NUM_ORDERS = 32768,
     parameter SESSION_W  = 10,
     // Derived, never overridden
-    parameter AGE_PTR_W  = $clog2(NUM_ORDERS)
+    parameter AGE_PTR_W  = $clog2(NUM_ORDERS),
+    parameter SLOT_W     = $clog2(NUM_ORDERS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,11 +24,16 @@ module ptr_ord_age #(
     // Request push at X2
     input wire push_valid,
     input wire [SESSION_W-1:0] push_account,
+    input wire [SLOT_W-1:0] push_slot,
     output wire push_ok,
     output wire [AGE_PTR_W-1:0] push_index,
     // Answer mark at X2
     input wire mark_valid,
     input wire [AGE_PTR_W-1:0] mark_index,
+    // Requests dropped unanswered
+    output wire expire_valid,
+    output wire [SLOT_W-1:0] expire_slot,
+    output wire [AGE_PTR_W-1:0] expire_index,
     // Queue state and fault events
     output wire [AGE_PTR_W-1:0] count,
     output wire [`PTR_FAULT_W-1:0] fault_head,
@@ -55,6 +61,8 @@ module ptr_ord_age #(
   reg write_pending_reg;
   reg [ADDR_W-1:0] write_addr_reg;
   reg [WORD_W-1:0] write_word_reg;
+  reg write_push_reg;
+  reg [SLOT_W-1:0] write_slot_reg;
   reg inflight_reg;
   reg [AGE_PTR_W-1:0] inflight_index_reg;
   reg inflight_answered_reg;
@@ -63,10 +71,14 @@ module ptr_ord_age #(
   reg [AGE_PTR_W-1:0] head_index_reg[0:1];
   reg [STAMP_W-1:0] head_stamp_reg[0:1];
   reg [SESSION_W-1:0] head_account_reg[0:1];
+  reg [SLOT_W-1:0] head_slot_reg[0:1];
   reg [1:0] head_answered_reg;
   reg [`PTR_FAULT_W-1:0] fault_head_reg;
   reg [`PTR_FAULT_W-1:0] fault_read_reg;
   reg [`PTR_FAULT_W-1:0] fault_push_reg;
+  reg held_valid_reg;
+  reg [SLOT_W-1:0] held_slot_reg;
+  reg [AGE_PTR_W-1:0] held_index_reg;
 
   wire enabled;
   wire push;
@@ -76,13 +88,25 @@ module ptr_ord_age #(
   wire mark_read;
   wire ram_read;
   wire ram_en;
-  wire ram_we;
+  wire [1:0] ram_we;
   wire [ADDR_W-1:0] ram_addr;
   wire [CODE_W-1:0] ram_wcode;
   wire [CODE_W-1:0] ram_rcode;
+  wire [CODE_W-1:0] slot_wcode;
+  wire [CODE_W-1:0] slot_rcode;
   wire [WORD_W-1:0] read_word;
   wire read_single;
   wire read_double;
+  wire [WORD_W-1:0] slot_word;
+  // A slot fills only the low bits of its word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] read_slot_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire read_slot_single;
+  wire read_slot_double;
+  wire [SLOT_W-1:0] read_slot;
+  wire drop_notice;
+  wire [1:0] read_corrected;
   wire arrive;
   wire read_lost;
   wire read_skip;
@@ -106,6 +130,7 @@ module ptr_ord_age #(
   assign enabled = (age_timeout != 32'd0);
 
   // Accept a push while there is room
+  // The queue is held empty while the check is off, so a push is refused.
   assign push_ok = enabled && (count_reg != FULL_COUNT);
   assign push_index = tail_reg;
   assign push = push_valid && push_ok;
@@ -125,27 +150,37 @@ module ptr_ord_age #(
   assign live_span = tail_reg - read_reg;
 
   // Sweep, read ahead, push, mark or scrub the queue RAM
+  // The slot column is written only by the sweep and by pushes, because a
+  // mark or a scrub write-back rewrites the request word alone.
   assign ram_en = init_write || ram_read || write_pending_reg || scrub_read || scrub_write;
-  assign ram_we = init_write || write_pending_reg || scrub_write;
+  assign ram_we[0] = init_write || write_pending_reg || scrub_write;
+  assign ram_we[1] = init_write || (write_pending_reg && write_push_reg);
   assign ram_addr = init_write ? init_index : write_pending_reg ? write_addr_reg :
       ram_read ? read_reg[ADDR_W-1:0] : scrub_index;
   assign write_word = init_write ? {WORD_W{1'b0}} : scrub_write ? scrub_word : write_word_reg;
+  assign slot_word = init_write ? {WORD_W{1'b0}} : {{(WORD_W - SLOT_W) {1'b0}}, write_slot_reg};
 
   ptr_secded_enc u_enc (
       .data(write_word),
       .code(ram_wcode)
   );
 
+  ptr_secded_enc u_slot_enc (
+      .data(slot_word),
+      .code(slot_wcode)
+  );
+
   ptr_ram #(
       .DEPTH(DEPTH),
-      .WIDTH(CODE_W)
+      .WIDTH(2 * CODE_W),
+      .WRITE_PARTS(2)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(ram_wcode),
-      .rdata(ram_rcode)
+      .wdata({slot_wcode, ram_wcode}),
+      .rdata({slot_rcode, ram_rcode})
   );
 
   ptr_secded_dec u_dec (
@@ -154,6 +189,15 @@ module ptr_ord_age #(
       .single_error(read_single),
       .double_error(read_double)
   );
+
+  ptr_secded_dec u_slot_dec (
+      .code(slot_rcode),
+      .data(read_slot_word),
+      .single_error(read_slot_single),
+      .double_error(read_slot_double)
+  );
+
+  assign read_slot = read_slot_word[SLOT_W-1:0];
 
   // Scrub in cycles the queue leaves idle
   ptr_ord_scrub #(
@@ -182,9 +226,13 @@ module ptr_ord_age #(
   );
 
   // Skip a word the scrubber has already reported lost
+  // A request whose slot can't be read is lost too, because its expiry could
+  // not be passed on to its order.
   assign read_skip = inflight_reg && (head_lost || (!read_double && (read_word == LOST_WORD)));
-  assign arrive = inflight_reg && !read_double && !read_skip;
-  assign read_lost = inflight_reg && read_double && !read_skip;
+  assign arrive = inflight_reg && !read_double && !read_slot_double && !read_skip;
+  assign read_lost = inflight_reg && (read_double || read_slot_double) && !read_skip;
+  assign drop_notice = inflight_reg && (read_double || read_skip) && !read_slot_double;
+  assign read_corrected = {inflight_reg && read_slot_single, inflight_reg && read_single};
 
   // Register the stamp bits of now
   // The now port arrives late, so the age is taken from the registered copy.
@@ -205,7 +253,30 @@ module ptr_ord_age #(
   assign head_age = now_reg - head_stamp_reg[0];
   assign head_answered = head_answered_reg[0] || mark_head[0];
   assign head_expired = (head_age >= limit) && !(&head_age);
-  assign pop = head_valid_reg[0] && (head_answered || !enabled || head_expired);
+
+  // Pop an answered head at once, and an expired one unless a dropped word
+  // takes the expiry output this cycle
+  assign pop = enabled && head_valid_reg[0] && (head_answered || (head_expired && !held_valid_reg));
+
+  // Pass the slot of every request dropped unanswered to the order table
+  assign expire_valid = held_valid_reg || (pop && !head_answered);
+  assign expire_slot = held_valid_reg ? held_slot_reg : head_slot_reg[0];
+  assign expire_index = held_valid_reg ? held_index_reg : head_index_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else begin
+      held_valid_reg <= drop_notice;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drop_notice) begin
+      held_slot_reg  <= read_slot;
+      held_index_reg <= inflight_index_reg;
+    end
+  end
 
   // Move pointers, count and the pending write
   always @(posedge clk) begin
@@ -218,16 +289,24 @@ module ptr_ord_age #(
       inflight_answered_reg <= 1'b0;
     end else begin
       write_pending_reg <= push || mark_in_ram;
-      inflight_reg <= ram_read;
       inflight_answered_reg <= mark_read;
       if (push) begin
         tail_reg <= tail_reg + 1'b1;
       end
-      if (ram_read) begin
-        read_reg <= read_reg + 1'b1;
+
+      // Drop every queued request while the check is off
+      if (!enabled) begin
+        inflight_reg <= 1'b0;
+        read_reg <= tail_reg;
+        count_reg <= {AGE_PTR_W{1'b0}};
+      end else begin
+        inflight_reg <= ram_read;
+        if (ram_read) begin
+          read_reg <= read_reg + 1'b1;
+        end
+        count_reg <= count_reg + {{(AGE_PTR_W - 1) {1'b0}}, push} - {{(AGE_PTR_W - 1) {1'b0}}, pop} -
+            {{(AGE_PTR_W - 1) {1'b0}}, read_lost || read_skip};
       end
-      count_reg <= count_reg + {{(AGE_PTR_W - 1) {1'b0}}, push} - {{(AGE_PTR_W - 1) {1'b0}}, pop} -
-          {{(AGE_PTR_W - 1) {1'b0}}, read_lost || read_skip};
     end
   end
 
@@ -240,16 +319,22 @@ module ptr_ord_age #(
       write_word_reg <= {WORD_W{1'b0}};
       write_word_reg[STAMP_W-1:0] <= now[STAMP_W-1:0];
       write_word_reg[ACCOUNT_LSB+:SESSION_W] <= push_account;
+      write_push_reg <= 1'b1;
+      write_slot_reg <= push_slot;
     end else if (mark_in_ram) begin
       write_addr_reg <= mark_index[ADDR_W-1:0];
       write_word_reg <= {WORD_W{1'b0}};
       write_word_reg[ANSWERED_BIT] <= 1'b1;
+      write_push_reg <= 1'b0;
     end
   end
 
   // Shift the two oldest requests
   always @(posedge clk) begin
     if (!rst_n) begin
+      head_valid_reg <= 2'b00;
+      head_answered_reg <= 2'b00;
+    end else if (!enabled) begin
       head_valid_reg <= 2'b00;
       head_answered_reg <= 2'b00;
     end else begin
@@ -259,6 +344,7 @@ module ptr_ord_age #(
         head_index_reg[0] <= head_index_reg[1];
         head_stamp_reg[0] <= head_stamp_reg[1];
         head_account_reg[0] <= head_account_reg[1];
+        head_slot_reg[0] <= head_slot_reg[1];
         head_answered_reg[0] <= head_answered_reg[1] || mark_head[1];
         head_valid_reg[1] <= 1'b0;
       end
@@ -268,12 +354,14 @@ module ptr_ord_age #(
           head_index_reg[0] <= inflight_index_reg;
           head_stamp_reg[0] <= read_word[STAMP_W-1:0];
           head_account_reg[0] <= read_word[ACCOUNT_LSB+:SESSION_W];
+          head_slot_reg[0] <= read_slot;
           head_answered_reg[0] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
         end else begin
           head_valid_reg[1] <= 1'b1;
           head_index_reg[1] <= inflight_index_reg;
           head_stamp_reg[1] <= read_word[STAMP_W-1:0];
           head_account_reg[1] <= read_word[ACCOUNT_LSB+:SESSION_W];
+          head_slot_reg[1] <= read_slot;
           head_answered_reg[1] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
         end
       end
@@ -291,7 +379,7 @@ module ptr_ord_age #(
       fault_read_reg <= {`PTR_FAULT_W{1'b0}};
       fault_push_reg <= {`PTR_FAULT_W{1'b0}};
 
-      if (pop && enabled && !head_answered) begin
+      if (pop && !head_answered) begin
         fault_head_reg[`PTR_FAULT_VALID]   <= 1'b1;
         fault_head_reg[`PTR_FAULT_CAUSE]   <= `PTR_CAUSE_AGE_EXPIRED;
         fault_head_reg[`PTR_FAULT_TABLE]   <= `PTR_TBL_AGE;
@@ -299,10 +387,10 @@ module ptr_ord_age #(
         fault_head_reg[`PTR_FAULT_ENTRY]   <= {{(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, head_index_reg[0]};
       end
 
-      if (read_lost || (inflight_reg && read_single)) begin
+      if (read_lost || (read_corrected != 2'b00)) begin
         fault_read_reg[`PTR_FAULT_VALID]  <= 1'b1;
         fault_read_reg[`PTR_FAULT_GLOBAL] <= read_lost;
-        fault_read_reg[`PTR_FAULT_WORDS]  <= `PTR_FAULT_ONE_WORD;
+        fault_read_reg[`PTR_FAULT_WORDS]  <= {{(`PTR_FAULT_WORDS_W - 2) {1'b0}}, read_corrected == 2'b11, read_corrected != 2'b11};
         fault_read_reg[`PTR_FAULT_CAUSE]  <= read_lost ? `PTR_CAUSE_AGE_LOST : `PTR_CAUSE_ECC_SINGLE;
         fault_read_reg[`PTR_FAULT_TABLE]  <= `PTR_TBL_AGE;
         fault_read_reg[`PTR_FAULT_ENTRY]  <= {{(`PTR_FAULT_ENTRY_W - AGE_PTR_W) {1'b0}}, inflight_index_reg};

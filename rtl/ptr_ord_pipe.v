@@ -23,7 +23,6 @@ module ptr_ord_pipe #(
     input wire [SLOT_W-1:0] issue_slot,
     input wire issue_hit,
     input wire [2:0] issue_record,
-    input wire issue_epoch,
     input wire [SESSION_W-1:0] issue_session,
     input wire [`PTR_CLORD_W-1:0] issue_clord,
     input wire [`PTR_OPK_W-1:0] issue_order_kind,
@@ -53,9 +52,8 @@ module ptr_ord_pipe #(
     input wire age_push_ok,
     input wire [AGE_PTR_W-1:0] age_push_index,
     input wire mark_room,
-    input wire mc_active,
-    input wire [`PTR_MC_SCOPE_W-1:0] mc_scope,
-    input wire [15:0] mc_index,
+    input wire scope_hit,
+    input wire [`PTR_MC_SCOPE_W-1:0] scope_code,
     // Commit results, X2
     output wire commit_record_valid,
     output wire [2:0] commit_record,
@@ -66,11 +64,14 @@ module ptr_ord_pipe #(
     output wire [SLOT_W-1:0] free_slot,
     output wire age_push_valid,
     output wire [SESSION_W-1:0] age_push_account,
+    output wire [SLOT_W-1:0] age_push_slot,
     output wire age_mark_valid,
     output wire [AGE_PTR_W-1:0] age_mark_index,
     output wire walk_done,
-    output wire walk_epoch,
-    output wire walk_leftover,
+    output wire walk_open,
+    output wire walk_poison,
+    output wire [SESSION_W-1:0] walk_session,
+    output wire [SESSION_W-1:0] walk_account,
     output wire host_done,
     output wire host_deleted,
     output wire host_poison,
@@ -136,8 +137,7 @@ module ptr_ord_pipe #(
   localparam D_SLOT = D_OP + 3;
   localparam D_HIT = D_SLOT + SLOT_W;
   localparam D_RECORD = D_HIT + 1;
-  localparam D_EPOCH = D_RECORD + 3;
-  localparam D_SESSION = D_EPOCH + 1;
+  localparam D_SESSION = D_RECORD + 3;
   localparam D_CLORD = D_SESSION + SESSION_W;
   localparam D_ORDER_KIND = D_CLORD + `PTR_CLORD_W;
   localparam D_ACCOUNT = D_ORDER_KIND + `PTR_OPK_W;
@@ -168,8 +168,9 @@ module ptr_ord_pipe #(
   reg [`PTR_FAULT_WORDS_W-1:0] x2_corrected_words_reg;
   reg [WORDS-1:0] x2_poison_reg;
   reg x2_candidate_reg;
+  reg x2_walk_live_reg;
   reg x2_walk_idle_reg;
-  reg x2_walk_busy_reg;
+  reg x2_walk_poison_reg;
   reg x2_host_match_reg;
   reg x2_way_live_reg;
   reg x2_way_lost_reg;
@@ -204,7 +205,6 @@ module ptr_ord_pipe #(
   assign issue_desc[D_SLOT+:SLOT_W] = issue_slot;
   assign issue_desc[D_HIT] = issue_hit;
   assign issue_desc[D_RECORD+:3] = issue_record;
-  assign issue_desc[D_EPOCH] = issue_epoch;
   assign issue_desc[D_SESSION+:SESSION_W] = issue_session;
   assign issue_desc[D_CLORD+:`PTR_CLORD_W] = issue_clord;
   assign issue_desc[D_ORDER_KIND+:`PTR_OPK_W] = issue_order_kind;
@@ -407,11 +407,9 @@ module ptr_ord_pipe #(
 
   // Merged entry fields
   wire [WORD_W-1:0] m_state = merged[W_STATE*WORD_W+:WORD_W];
-  wire [15:0] m_session = m_state[SESSION_LSB+:16];
   wire m_valid = m_state[VALID_BIT];
   wire m_closed = m_state[CLOSED_BIT];
   wire [`PTR_PEND_W-1:0] m_pending = m_state[PENDING_LSB+:`PTR_PEND_W];
-  wire [SESSION_W-1:0] m_account = m_state[ACCOUNT_LSB+:SESSION_W];
 
   // Select the checks of the newest source
   wire key_ok = fa_hit ? fa_key_match : fb_hit ? fb_key_match :
@@ -484,20 +482,12 @@ module ptr_ord_pipe #(
 
   wire applied = found && !lookup_error && match_allowed;
 
-  // Match the walked entry against the mass-cancel scope
-  reg  in_scope;
-  always @(*) begin
-    case (mc_scope)
-      `PTR_MC_SESSION: in_scope = (m_session == mc_index);
-      `PTR_MC_ACCOUNT: in_scope = ({{(16 - SESSION_W) {1'b0}}, m_account} == mc_index);
-      `PTR_MC_GLOBAL: in_scope = 1'b1;
-      default: in_scope = 1'b0;
-    endcase
-  end
-
-  wire walk_scope = (e_op == OP_WALK) && mc_active && m_valid && !poison_any && in_scope;
-  wire walk_idle = walk_scope && !m_closed && (m_pending == `PTR_PEND_NONE);
-  wire walk_busy = walk_scope && !walk_idle;
+  // Sort the walked entry for the mass cancel
+  // A poisoned entry may hold an order of any scope unless its state word
+  // reads as a free slot.
+  wire walk_live = (e_op == OP_WALK) && m_valid && !poison_any;
+  wire walk_idle = walk_live && !m_closed && (m_pending == `PTR_PEND_NONE);
+  wire walk_blind = (e_op == OP_WALK) && poison_any && (poison[W_STATE] || m_valid);
 
   // Register X1 results for X2
   always @(posedge clk) begin
@@ -519,8 +509,9 @@ module ptr_ord_pipe #(
       x2_corrected_words_reg <= corrected_words;
       x2_poison_reg <= poison;
       x2_candidate_reg <= candidate;
+      x2_walk_live_reg <= walk_live;
       x2_walk_idle_reg <= walk_idle;
-      x2_walk_busy_reg <= walk_busy;
+      x2_walk_poison_reg <= walk_blind;
       x2_host_match_reg <= found && (target == e_expected);
       x2_way_live_reg <= e_clear && way_live;
       x2_way_lost_reg <= e_clear && check_way_lost;
@@ -561,7 +552,6 @@ module ptr_ord_pipe #(
   wire push_age;
   wire mark_age;
   wire gc_mark;
-  wire leftover;
 
   // Apply the op to the entry
   ptr_ord_update #(
@@ -590,9 +580,11 @@ module ptr_ord_pipe #(
       .clear_live(x2_way_live_reg),
       .state_ok(x2_state_ok_reg),
       .age_ok(x2_age_ok_reg),
+      .walk_live(x2_walk_live_reg),
       .walk_idle(x2_walk_idle_reg),
-      .walk_busy(x2_walk_busy_reg),
+      .scope_hit(scope_hit),
       .mark_room(mark_room),
+      .expire_index(x2_expected),
       .age_push_ok(age_push_ok),
       .age_push_index(age_push_index),
       .next_entry(next_entry),
@@ -605,7 +597,7 @@ module ptr_ord_pipe #(
       .push_age(push_age),
       .mark_age(mark_age),
       .gc_mark(gc_mark),
-      .leftover(leftover)
+      .walk_open(walk_open)
   );
 
   // Keep the results of the two ops ahead
@@ -640,11 +632,13 @@ module ptr_ord_pipe #(
   assign free_slot = x2_target_reg;
   assign age_push_valid = x2_active && push_age;
   assign age_push_account = (x2_op == OP_ORDER) ? x2_account : x2_owner;
+  assign age_push_slot = write_slot;
   assign age_mark_valid = x2_active && mark_age;
   assign age_mark_index = x2_age_index;
   assign walk_done = x2_active && (x2_op == OP_WALK);
-  assign walk_epoch = x2_desc_reg[D_EPOCH];
-  assign walk_leftover = leftover;
+  assign walk_poison = x2_walk_poison_reg;
+  assign walk_session = x2_state[SESSION_LSB+:SESSION_W];
+  assign walk_account = x2_owner;
   assign host_done = x2_active && ((x2_op == OP_HOST_READ) || (x2_op == OP_HOST_CHECK) || (x2_op == OP_HOST_DELETE) ||
       (x2_op == OP_HOST_CLEAR));
   assign host_deleted = delete;
@@ -668,7 +662,7 @@ module ptr_ord_pipe #(
       .match_entry(merged),
       .mark_valid(x2_active && gc_mark),
       .mark_entry(x2_entry_reg),
-      .mark_scope(mc_scope),
+      .mark_scope(scope_code),
       .event_valid(x2_active && x2_candidate_reg),
       .event_poison(x2_poison_reg != {WORDS{1'b0}}),
       .event_corrected(x2_corrected_reg),

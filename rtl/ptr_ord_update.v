@@ -33,9 +33,12 @@ module ptr_ord_update #(
     input wire clear_live,
     input wire state_ok,
     input wire age_ok,
+    input wire walk_live,
     input wire walk_idle,
-    input wire walk_busy,
+    input wire scope_hit,
     input wire mark_room,
+    // Expiry mark and the queue index it names
+    input wire [AGE_PTR_W-1:0] expire_index,
     // Age queue slot for a new request
     input wire age_push_ok,
     input wire [AGE_PTR_W-1:0] age_push_index,
@@ -50,7 +53,7 @@ module ptr_ord_update #(
     output reg push_age,
     output reg mark_age,
     output reg gc_mark,
-    output reg leftover
+    output reg walk_open
 );
 
   localparam WORD_W = `PTR_WORD_W;
@@ -61,6 +64,7 @@ module ptr_ord_update #(
   localparam [2:0] OP_HOST_DELETE = 3'd4;
   localparam [2:0] OP_WALK = 3'd5;
   localparam [2:0] OP_HOST_CLEAR = 3'd6;
+  localparam [2:0] OP_EXPIRE = 3'd7;
 
   // Entry words and fields
   localparam W_STATE = 0;
@@ -77,6 +81,7 @@ module ptr_ord_update #(
   localparam PENDING_LSB = 18;
   localparam SIDE_BIT = 20;
   localparam ACCOUNT_LSB = 21;
+  localparam EXPIRED_BIT = 31;
   localparam AGE_INDEX_LSB = 16;
   localparam AGE_VALID_BIT = 31;
 
@@ -88,6 +93,9 @@ module ptr_ord_update #(
   wire [WORD_W-1:0] executed;
   wire [WORD_W-1:0] new_total;
   wire age_valid;
+  wire [AGE_PTR_W-1:0] age_index;
+  wire expired;
+  wire expire_match;
   wire [WORD_W:0] fill_sum;
   wire [WORD_W-1:0] fill_executed;
   reg clear_age;
@@ -98,6 +106,12 @@ module ptr_ord_update #(
   assign executed = entry[W_EXECUTED*WORD_W+:WORD_W];
   assign new_total = entry[W_NEW_TOTAL*WORD_W+:WORD_W];
   assign age_valid = entry[W_INSTRUMENT*WORD_W+AGE_VALID_BIT];
+  assign age_index = entry[W_INSTRUMENT*WORD_W+AGE_INDEX_LSB+:AGE_PTR_W];
+  assign expired = entry[W_STATE*WORD_W+EXPIRED_BIT];
+
+  // Match an expiry to the request still pending on the entry
+  assign expire_match = age_ok && entry[W_STATE*WORD_W+VALID_BIT] && (pending != `PTR_PEND_NONE) && age_valid &&
+      (age_index == expire_index);
 
   // Saturate the executed quantity of a fill
   assign fill_sum = {1'b0, executed} + {1'b0, quantity};
@@ -116,7 +130,7 @@ module ptr_ord_update #(
     mark_age = 1'b0;
     clear_age = 1'b0;
     gc_mark = 1'b0;
-    leftover = 1'b0;
+    walk_open = 1'b0;
 
     case (op)
       OP_ORDER: begin
@@ -227,15 +241,25 @@ module ptr_ord_update #(
       end
 
       OP_WALK: begin
-        if (walk_idle && mark_room) begin
+        if (walk_idle && scope_hit && mark_room) begin
           write = 1'b1;
           push_age = 1'b1;
           gc_mark = 1'b1;
           next_entry[W_STATE*WORD_W+PENDING_LSB+:`PTR_PEND_W] = `PTR_PEND_CANCEL;
         end
-        // Count an order marked here as left over too, because its cancel
-        // is still to be answered.
-        leftover = walk_idle || walk_busy;
+        // An order marked here counts as open, because its cancel is still to
+        // be answered.
+        walk_open = walk_live && !(expired && (pending != `PTR_PEND_NONE));
+      end
+
+      // Clear the age index with the expired mark, because the queue may hand
+      // that index to a newer request that a late answer must not mark.
+      OP_EXPIRE: begin
+        if (expire_match) begin
+          write = 1'b1;
+          clear_age = 1'b1;
+          next_entry[W_STATE*WORD_W+EXPIRED_BIT] = 1'b1;
+        end
       end
 
       default: begin
@@ -250,6 +274,9 @@ module ptr_ord_update #(
     if (clear_age) begin
       next_entry[W_INSTRUMENT*WORD_W+AGE_INDEX_LSB+:AGE_PTR_W] = {AGE_PTR_W{1'b0}};
       next_entry[W_INSTRUMENT*WORD_W+AGE_VALID_BIT] = 1'b0;
+    end
+    if (clear_age && op == OP_MATCH) begin
+      next_entry[W_STATE*WORD_W+EXPIRED_BIT] = 1'b0;
     end
     if (delete) begin
       next_entry = {ENTRY_BITS{1'b0}};

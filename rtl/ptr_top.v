@@ -211,8 +211,12 @@ module ptr_top #(
   // Mass cancel and generated cancels
   wire mc_valid;
   wire [`PTR_MC_SCOPE_W-1:0] mc_scope;
-  wire [15:0] mc_index;
+  wire [SESSION_W-1:0] mc_index;
+  wire mc_busy;
+  wire [`PTR_MC_KINDS_W-1:0] mc_kinds;
   wire mc_done;
+  wire [NUM_SESSIONS-1:0] mc_session_pending;
+  wire [NUM_SESSIONS-1:0] mc_account_pending;
   wire gc_push_valid;
   wire [SESSION_W-1:0] gc_push_session;
   wire [SESSION_W-1:0] gc_push_account;
@@ -535,7 +539,11 @@ module ptr_top #(
       .mc_valid(mc_valid),
       .mc_scope(mc_scope),
       .mc_index(mc_index),
+      .mc_busy(mc_busy),
+      .mc_kinds(mc_kinds),
       .mc_done(mc_done),
+      .mc_session_pending(mc_session_pending),
+      .mc_account_pending(mc_account_pending),
       .gc_push_valid(gc_push_valid),
       .gc_push_session(gc_push_session),
       .gc_push_account(gc_push_account),
@@ -720,7 +728,11 @@ module ptr_top #(
       .mc_valid(mc_valid),
       .mc_scope(mc_scope),
       .mc_index(mc_index),
+      .mc_busy(mc_busy),
+      .mc_kinds(mc_kinds),
       .mc_done(mc_done),
+      .mc_session_pending(mc_session_pending),
+      .mc_account_pending(mc_account_pending),
       .host_req_valid(host_req_valid),
       .host_req_table(host_req_table),
       .host_req_op(host_req_op),

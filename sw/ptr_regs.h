@@ -194,6 +194,12 @@
 #define PTR_MC_CMD_INDEX_MASK (0xFFFFu << PTR_MC_CMD_INDEX_POS)
 #define PTR_MC_STATUS_BUSY_POS 0u
 #define PTR_MC_STATUS_BUSY_MASK (1u << PTR_MC_STATUS_BUSY_POS)
+#define PTR_MC_STATUS_SESSION_POS 1u
+#define PTR_MC_STATUS_SESSION_MASK (1u << PTR_MC_STATUS_SESSION_POS)
+#define PTR_MC_STATUS_ACCOUNT_POS 2u
+#define PTR_MC_STATUS_ACCOUNT_MASK (1u << PTR_MC_STATUS_ACCOUNT_POS)
+#define PTR_MC_STATUS_GLOBAL_POS 3u
+#define PTR_MC_STATUS_GLOBAL_MASK (1u << PTR_MC_STATUS_GLOBAL_POS)
 
 #define PTR_SCOPE_SESSION 1u
 #define PTR_SCOPE_ACCOUNT 2u
@@ -268,14 +274,18 @@
 #define PTR_CAUSE_FB_MALFORMED 0x0Bu
 #define PTR_CAUSE_FB_SESSION 0x0Cu
 
-/* Kill and reject-new arrays, bit i of word k is entry 32k + i */
+/* Kill, reject-new and mass-cancel pending arrays, bit i of word k is entry 32k + i */
 #define PTR_REG_SESSION_KILL0 0x1000u
 #define PTR_REG_ACCOUNT_KILL0 0x1800u
 #define PTR_REG_REJECT_NEW0 0x2000u
+#define PTR_REG_MC_SESSION_PENDING0 0x2800u
+#define PTR_REG_MC_ACCOUNT_PENDING0 0x3000u
 #define PTR_ARRAY_WORDS 32u
 #define PTR_REG_SESSION_KILL(k) (PTR_REG_SESSION_KILL0 + 4u * (uint32_t)(k))
 #define PTR_REG_ACCOUNT_KILL(k) (PTR_REG_ACCOUNT_KILL0 + 4u * (uint32_t)(k))
 #define PTR_REG_REJECT_NEW(k) (PTR_REG_REJECT_NEW0 + 4u * (uint32_t)(k))
+#define PTR_REG_MC_SESSION_PENDING(k) (PTR_REG_MC_SESSION_PENDING0 + 4u * (uint32_t)(k))
+#define PTR_REG_MC_ACCOUNT_PENDING(k) (PTR_REG_MC_ACCOUNT_PENDING0 + 4u * (uint32_t)(k))
 #define PTR_ARRAY_WORD(i) ((uint32_t)(i) >> 5)
 #define PTR_ARRAY_BIT(i) (1u << ((uint32_t)(i) & 31u))
 

@@ -16,6 +16,7 @@ bind ptr_ord ptr_ord_checker #(
     .match_issue(match_issue),
     .host_issue(host_issue),
     .walk_issue(walk_issue),
+    .expire_issue(expire_issue),
     .issue_valid(issue_valid),
     .issue_op(issue_op),
     .track_issue_cycle(track_issue_cycle),
@@ -61,6 +62,39 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .held_data(u_key_write.held_data),
     .write_en(key_write_en),
     .write_data(key_write_data)
+);
+
+bind ptr_ord ptr_ord_walk_checker #(
+    .NUM_SESSIONS(NUM_SESSIONS),
+    .SESSION_W(SESSION_W),
+    .SLOT_W(SLOT_W)
+) u_ptr_ord_walk_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .session_request(u_walk.session_request_reg),
+    .account_request(u_walk.account_request_reg),
+    .global_request(u_walk.global_request_reg),
+    .session_clean(u_walk.session_clean_reg),
+    .account_clean(u_walk.account_clean_reg),
+    .global_clean(u_walk.global_clean_reg),
+    .mc_valid(mc_valid),
+    .mc_scope(mc_scope),
+    .mc_index(mc_index),
+    .mc_busy(mc_busy),
+    .pass_end(u_walk.pass_end),
+    .done_session(u_walk.done_session),
+    .done_account(u_walk.done_account),
+    .done_global(u_walk.done_global),
+    .walk_issue(walk_issue),
+    .walk_done(walk_done),
+    .walk_slot(walk_slot),
+    .done_slot(u_walk.done_slot_reg),
+    .gc_mark(u_pipe.gc_mark && u_pipe.x2_active),
+    .scope_hit(scope_hit),
+    .walk_poison(walk_done && walk_poison),
+    .expire_valid(expire_valid),
+    .expire_room(expire_room),
+    .expire_mark(u_pipe.x2_active && u_pipe.x2_op == 3'd7 && u_pipe.u_update.expire_match)
 );
 
 bind ptr_ord_free ptr_free_props #(

@@ -13,6 +13,7 @@ module ptr_ctl_checker #(
     input logic                               s_apb_penable,
     input logic                               s_apb_pwrite,
     input logic [        `PTR_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [        `PTR_APB_DATA_W-1:0] s_apb_pwdata,
     input logic                               s_apb_pready,
     input logic                               s_apb_pslverr,
     input logic                               irq,
@@ -27,6 +28,8 @@ module ptr_ctl_checker #(
     input logic [             `PTR_UNITS-1:0] host_rsp_valid_units,
     // Mass cancel
     input logic                               mc_valid,
+    input logic                               mc_busy_now,
+    input logic                               mc_done,
     // Faults and reject-new
     input logic [`PTR_UNITS*`PTR_FAULT_W-1:0] fault_units,
     input logic [           NUM_SESSIONS-1:0] reject_new,
@@ -41,6 +44,9 @@ module ptr_ctl_checker #(
   logic apb_write;
   logic [15:0] reg_address;
   logic command_write;
+  logic busy_command_write;
+  logic mc_write;
+  logic mc_malformed;
   logic table_command_write;
   logic outstanding_q;
   logic [`PTR_UNITS-1:0] owner_q;
@@ -54,6 +60,10 @@ module ptr_ctl_checker #(
   assign command_write = apb_write &&
       (reg_address == `PTR_REG_TBL_CMD || reg_address == `PTR_REG_SESSION_RESET ||
        reg_address == `PTR_REG_RECOVER_CMD || reg_address == `PTR_REG_MC_CMD);
+  assign busy_command_write = command_write && reg_address != `PTR_REG_MC_CMD;
+  assign mc_write = apb_write && reg_address == `PTR_REG_MC_CMD;
+  assign mc_malformed = s_apb_pwdata[1:0] == 2'd0 ||
+      (s_apb_pwdata[1:0] != 2'd3 && s_apb_pwdata[31:16] >= 32'(NUM_SESSIONS));
 
   // Map tables to owning units
   always_comb begin
@@ -109,7 +119,22 @@ module ptr_ctl_checker #(
 
   busy_command_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_write && cmd_busy_reg |-> s_apb_pslverr);
+      busy_command_write && cmd_busy_reg |-> s_apb_pslverr);
+
+  // A mass cancel is refused only when malformed, and each accepted one
+  // reaches the walker in the next cycle
+  mass_cancel_refused_when_malformed :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_write |-> s_apb_pslverr == mc_malformed);
+
+  mass_cancel_passed_on :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_write && !mc_malformed |=> mc_valid && mc_busy_now);
+
+  mass_cancel_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_valid |-> $past(mc_write && !mc_malformed));
+
+  mass_cancel_done_raises_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_done || $fell(mc_busy_now) |=> irq_status_reg[`PTR_IRQ_MC_DONE]);
 
   // Check the APB response
   pready_high :

@@ -1,5 +1,7 @@
 // ptr_ord scheduling, match, slot and key checkers
 
+`include "ptr_defs.vh"
+
 module ptr_ord_checker #(
     parameter int NUM_ORDERS = 32768,
     parameter int SLOT_W = $clog2(NUM_ORDERS),
@@ -15,6 +17,7 @@ module ptr_ord_checker #(
     input logic match_issue,
     input logic host_issue,
     input logic walk_issue,
+    input logic expire_issue,
     input logic issue_valid,
     input logic [2:0] issue_op,
     input logic [1:0] track_issue_cycle,
@@ -72,7 +75,7 @@ module ptr_ord_checker #(
   // One op per read cycle on the data table, none in write cycles
   one_data_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {op_valid, match_issue, host_issue, walk_issue}
+      {op_valid, match_issue, expire_issue, host_issue, walk_issue}
   ));
 
   data_op_in_read_cycle :
@@ -146,6 +149,115 @@ module ptr_ord_checker #(
 
   full_bucket_reject :
   cover property (@(posedge clk) rst_n && ord_status == OST_FULL && check_full && supply_valid);
+
+endmodule
+
+// Mass-cancel scope checker of the walker
+module ptr_ord_walk_checker #(
+    parameter int NUM_SESSIONS = 1024,
+    parameter int SESSION_W = 10,
+    parameter int SLOT_W = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_SESSIONS-1:0] session_request,
+    input logic [NUM_SESSIONS-1:0] account_request,
+    input logic global_request,
+    input logic [NUM_SESSIONS-1:0] session_clean,
+    input logic [NUM_SESSIONS-1:0] account_clean,
+    input logic global_clean,
+    input logic mc_valid,
+    input logic [1:0] mc_scope,
+    input logic [SESSION_W-1:0] mc_index,
+    input logic mc_busy,
+    input logic pass_end,
+    input logic [NUM_SESSIONS-1:0] done_session,
+    input logic [NUM_SESSIONS-1:0] done_account,
+    input logic done_global,
+    input logic walk_issue,
+    input logic walk_done,
+    input logic [SLOT_W-1:0] walk_slot,
+    input logic [SLOT_W-1:0] done_slot,
+    input logic gc_mark,
+    input logic scope_hit,
+    input logic walk_poison,
+    input logic expire_valid,
+    input logic expire_room,
+    input logic expire_mark
+);
+
+  logic [2:0] in_flight;
+
+  // Count walker ops between issue and X2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 3'd0;
+    end else begin
+      in_flight <= in_flight + 3'(walk_issue) - 3'(walk_done);
+    end
+  end
+
+  // Every walker op reaches X2, in issue order, so the slot count at X2
+  // marks the pass boundary
+  walker_ops_complete_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight <= 3'd3 && done_slot + SLOT_W'(in_flight) == walk_slot);
+
+  // Only requested scopes are armed, and busy follows the requests
+  clean_only_when_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (session_clean & ~session_request) == '0 && (account_clean & ~account_request) == '0 &&
+      (!global_clean || global_request));
+
+  busy_is_any_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_busy == (session_request != '0 || account_request != '0 || global_request));
+
+  // A new request is never armed for the pass already running
+  session_request_unarmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && mc_scope == `PTR_MC_SESSION |=> session_request[$past(mc_index)] &&
+      !session_clean[$past(mc_index)]);
+
+  account_request_unarmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && mc_scope == `PTR_MC_ACCOUNT |=> account_request[$past(mc_index)] &&
+      !account_clean[$past(mc_index)]);
+
+  global_request_unarmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && mc_scope == `PTR_MC_GLOBAL |=> global_request && !global_clean);
+
+  // A generated cancel only for an order in a requested scope
+  mark_in_scope :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_mark |-> scope_hit);
+
+  // A poisoned entry holds every scope for the pass
+  poison_holds_all_scopes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_poison && !pass_end |=> session_clean == '0 && account_clean == '0 && !global_clean);
+
+  poison_finishes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_poison |-> done_session == '0 && done_account == '0 && !done_global);
+
+  // Expiry marks never find their queue full
+  expiry_queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> expire_room);
+
+  // Cover scopes meeting in one pass and an expired request
+  two_scopes_done_together :
+  cover property (@(posedge clk)
+      rst_n && pass_end && $countones({done_session, done_account, done_global}) >= 2);
+
+  scope_requested_mid_pass :
+  cover property (@(posedge clk) rst_n && mc_valid && mc_busy && !pass_end);
+
+  expired_request_marked :
+  cover property (@(posedge clk) rst_n && expire_mark);
+
+  poisoned_entry_walked :
+  cover property (@(posedge clk) rst_n && walk_poison);
 
 endmodule
 

@@ -110,7 +110,7 @@ class OutputHandles:
         for name in ("ord_status", "ord_error", "match_ready", "mres_valid", "gc_push_valid",
                      "gc_push_session", "gc_push_clord", "gc_push_instrument", "gc_push_side",
                      "gc_push_scope", "fault", "host_rsp_valid", "host_rsp_status", "host_rsp_data",
-                     "mc_done"):
+                     "mc_busy"):
             setattr(self, name, getattr(dut, name))
 
 
@@ -142,6 +142,7 @@ class OrdBench:
         self.gc_pushes = []
         self.host_responses = []
         self.mc_done_cycles = []
+        self.mc_busy_seen = 0
         self.host_request = None
         self.mc_request = None
         self.age_timeout = 0
@@ -189,6 +190,7 @@ class OrdBench:
         self.host_request = None
         self.mc_request = None
         self.mc_scope = None
+        self.mc_busy_seen = 0
         dut.rst_n.value = 1
         self.cycle = 0
         self.drive_cycle()
@@ -445,9 +447,11 @@ class OrdBench:
         fault = int(dut.fault.value)
         if (fault >> FAULT_VALID_BIT) & 1:
             self.faults.append(decode_fault(t, fault))
-        if int(dut.mc_done.value):
+        mc_busy = int(dut.mc_busy.value)
+        if self.mc_busy_seen and not mc_busy:
             self.mc_done_cycles.append(t)
             self.mc_scope = None
+        self.mc_busy_seen = mc_busy
 
     @staticmethod
     def in_scope(entry, scope, index):
