@@ -921,11 +921,11 @@ async def test_mass_cancel(dut):
             bench.send_match(MK_ACK_NEW, key)
     await bench.run_until_idle()
 
-    # Complete after one pass on a scope with no order
+    # Complete after the next whole pass on a scope with no order
     start = bench.cycle
     bench.mass_cancel(1, 9)
     done, _ = await run_mass_cancel(bench, 2 * sweep)
-    bench.check(done is not None and done - start <= sweep + 40 and not bench.gc_pushes,
+    bench.check(done is not None and done - start <= 2 * sweep + 40 and not bench.gc_pushes,
                 f"empty scope from {start}: mc_done in {done}, pushed {bench.gc_pushes}")
     bench.log.info("empty session scope: done %s cycles after the command", done and done - start)
 
@@ -958,8 +958,9 @@ async def test_mass_cancel(dut):
     bench.mass_cancel(*scope)
     done, _ = await run_mass_cancel(bench, 3 * bench.num_orders)
     bench.check(not bench.gc_pushes and done is None, "marked or done without room")
+    # A visit that finds no room leaves the order to the next pass, so allow two
     bench.gc_room = 2
-    done, _ = await run_mass_cancel(bench, 3 * bench.num_orders)
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
     pushed = [key for _, key, _ in bench.gc_pushes]
     bench.check(sorted(pushed) == sorted(set(members) - set(waiting)), f"pushed {pushed}")
     bench.check(done is None, "done with cancels unanswered and orders still pending new")
@@ -1040,6 +1041,170 @@ async def test_mass_cancel(dut):
     bench.log.info("global scope: %d cancels, %d client cancels answered last, done in cycle %s", len(pushed),
                    len(cancelled), done)
     bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel_scopes(dut):
+    """Scopes added while others run are served in the same passes, and an expired cancel holds none of them."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    timeout = 3000
+    bench.age_timeout = timeout
+    accounts = {1: 50, 2: 50, 3: 51, 4: 52, 5: 53}
+    keys = [(session, 72000 + index) for session in accounts for index in range(5)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=accounts[key[0]], instrument=key[1] % 512)
+    await bench.run_until_idle()
+    for key in keys:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    silent = (3, 72002)
+
+    # Request a session, then its account, then everything, a third of a pass apart
+    requests = [(1, 1), (2, 50), (3, 0)]
+    requested = {}
+    answers = []
+    seen = 0
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    end = None
+    while end is None or bench.cycle < end:
+        if requests and (not requested or bench.cycle >= max(requested.values()) + sweep // 3):
+            scope = requests.pop(0)
+            bench.mass_cancel(*scope)
+            bench.mc_scope = None
+            requested[scope] = bench.cycle + 1
+            bench.log.info("scope %d index %d requested in cycle %d", scope[0], scope[1], requested[scope])
+        await bench.step()
+        if (3, 0) in requested and bench.cycle == requested[(3, 0)] + 1:
+            bench.check(int(dut.mc_session_pending.value) >> 1 & 1 and int(dut.mc_account_pending.value) >> 50 & 1
+                        and int(dut.mc_kinds.value) == 7, "pending bits after the three requests")
+        for _, key, _ in bench.gc_pushes[seen:]:
+            if key != silent:
+                answers.append(bench.send_match(MK_CANCEL_ACK, key))
+        seen = len(bench.gc_pushes)
+        if bench.mc_done_cycles and end is None:
+            end = bench.cycle + 40
+        if bench.cycle > max(requested.values()) + timeout + 6 * sweep:
+            bench.check(False, "mass cancel did not finish")
+            break
+
+    # Check one cancel per order, with the narrowest requested scope
+    pushed = [key for _, key, _ in bench.gc_pushes]
+    bench.check(sorted(pushed) == sorted(keys), f"pushed {pushed}")
+    for cycle, key, code in bench.gc_pushes:
+        want = 1 if key[0] == 1 else 2 if accounts[key[0]] == 50 else 3
+        bench.check(code == want, f"{key} cancelled with scope {code}, expected {want}")
+        first = min(requested[scope] for scope in requested if
+                    (scope[0] == 1 and scope[1] == key[0]) or (scope[0] == 2 and scope[1] == accounts[key[0]]) or
+                    scope[0] == 3)
+        bench.check(cycle > first, f"{key} cancelled in {cycle}, before its scope was requested in {first}")
+
+    # Check completion once, a whole pass after the last request and after the expiry
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    bench.check(len(expired) == 1 and expired[0].account == 51, f"expiry events {expired}")
+    done = bench.mc_done_cycles[0] if bench.mc_done_cycles else None
+    last_request = max(requested.values())
+    bench.check(len(bench.mc_done_cycles) == 1, f"busy fell in cycles {bench.mc_done_cycles}")
+    bench.check(done is not None and done >= last_request + sweep, f"done in {done}, last request {last_request}")
+    if expired and done is not None:
+        bench.check(expired[0].cycle < done <= expired[0].cycle + 2 * sweep + 40,
+                    f"cancel expired in {expired[0].cycle}, done in {done}")
+    entry = bench.model.entries.get(silent)
+    bench.check(entry is not None and entry.pending == PEND_CANCEL and list(bench.model.entries) == [silent],
+                f"left {list(bench.model.entries)}, silent order {entry}")
+    bench.log.info("%d cancels, expiry in %s, done in %s", len(pushed), expired[0].cycle if expired else None, done)
+
+    # Request the silent order's session again: it completes without a second cancel
+    start = bench.cycle
+    bench.mass_cancel(1, 3)
+    bench.mc_scope = None
+    bench.mc_done_cycles.clear()
+    done, _ = await run_mass_cancel(bench, 2 * sweep + 40)
+    bench.check(done is not None and len(bench.gc_pushes) == len(keys), f"second request from {start}: done {done}")
+    bench.check(not int(dut.mc_busy.value) and int(dut.mc_kinds.value) == 0, "busy after the second request")
+
+    # Answer the expired cancel late
+    late = bench.send_match(MK_CANCEL_ACK, silent)
+    await bench.run_until_idle()
+    bench.check(late.result.get("applied") == 1 and not bench.model.entries, f"late answer {late.result}")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel_poison(dut):
+    """A poisoned order entry holds every pending scope until a clear way removes it."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    keys = [(8, 74000 + index) for index in range(3)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=30)
+    await bench.run_until_idle()
+    for key in keys:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    slot, bank, index, way = bench.slot_of(keys[0])
+    await bench.flip(bench.data_ram(), slot, 3, [2, 11])
+    bench.log.info("double-bit error planted in the price word of slot %d", slot)
+
+    # Request the poisoned order's session and an empty one
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    bench.mass_cancel(1, 8)
+    bench.mc_scope = None
+    await bench.step(4)
+    bench.mass_cancel(1, 9)
+    bench.mc_scope = None
+    done, _ = await run_mass_cancel(bench, 3 * sweep, answer=MK_CANCEL_ACK)
+    pushed = sorted(key for _, key, _ in bench.gc_pushes)
+    bench.check(pushed == sorted(keys[1:]), f"pushed {pushed}")
+    bench.check(done is None and int(dut.mc_busy.value) == 1, f"done in {done} with a poisoned order in the table")
+
+    # Remove the entry, after which both scopes finish within two passes
+    response = await clear_way(bench, bank, index, way, lambda _: bench.model.clear_way(bank, index, way))
+    bench.check(response is not None, "no response to the clear way")
+    start = bench.cycle
+    done, _ = await run_mass_cancel(bench, 2 * sweep + 40)
+    bench.check(done is not None and int(dut.mc_busy.value) == 0 and int(dut.mc_session_pending.value) == 0,
+                f"clear in {start}, done in {done}")
+    bench.log.info("poisoned entry cleared in cycle %d, both scopes done in %s", start, done)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_age_off(dut):
+    """A write of 0 to the timeout empties the age queue at once, and its requests never expire."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    timeout = 200
+    bench.age_timeout = timeout
+    keys = [(6, 73000 + index) for index in range(6)]
+    for key in keys:
+        bench.send_order(OPK_NEW, key, account=20)
+    await bench.run_until_idle(extra=0)
+
+    # Turn the check off for four cycles
+    bench.age_timeout = 0
+    await bench.step(4)
+    bench.age_timeout = timeout
+    await bench.step(4 * timeout)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    bench.check(not expired, f"dropped requests expired: {expired}")
+
+    # A mass cancel over those orders waits for their answers
+    bench.gc_pushes.clear()
+    bench.mc_done_cycles.clear()
+    bench.mass_cancel(1, 6)
+    done, _ = await run_mass_cancel(bench, 3 * sweep)
+    bench.check(done is None and not bench.gc_pushes, f"done in {done} with new orders unanswered")
+    for key in keys:
+        bench.send_match(MK_ACK_NEW, key)
+    done, _ = await run_mass_cancel(bench, 4 * sweep, answer=MK_CANCEL_ACK)
+    bench.check(done is not None and not bench.model.entries, f"done in {done}, left {list(bench.model.entries)}")
+    bench.check(not bench.faults_of(CAUSE_AGE_EXPIRED), "a request expired")
+    bench.log.info("%d orders dropped from the queue, mass cancel done in %s", len(keys), done)
     bench.finish()
 
 
