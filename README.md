@@ -53,7 +53,9 @@ ASAP7 with its SRAM macros.
   message's account into reject-new. An uncorrectable session or account
   entry is logged once and stays poisoned until the host rewrites it.
 - A clear-way host command that frees an order-key way whatever it holds.
-- Mass cancel by session, account or global scope.
+- Mass cancel of any number of session, account and global scopes at once,
+  each served by the same walker passes and reported done on its own. A
+  cancel left unanswered holds its scope only until its age timeout.
 - Sizes checked at elaboration: powers of two within the stated ranges.
 - A C register header, [sw/ptr_regs.h](sw/ptr_regs.h).
 
@@ -311,6 +313,17 @@ been measured again.
   deletes its order.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
-- A mass cancel stays busy for as long as the exchange leaves one of its
-  cancels unanswered; the age fault is raised but the order is kept until
-  the host invalidates it.
+- A request dropped from the age queue by a write of 0 to `AGE_TIMEOUT`
+  keeps its queue index in the order entry. If the exchange answers it after
+  `NUM_ORDERS` more requests have entered the queue, the answer can mark a
+  newer request that took the same index as answered, which ends that
+  request's timing early. Expired requests have their index cleared by the
+  order table and are not affected.
+- The age queue keeps each request's data slot in a second RAM column, so
+  the queue of `ptr_ord` now takes twice the macros it did. The slot column
+  is checked when a request reaches the head but not scrubbed, because each
+  word lives no longer than its request. Cell counts and layout figures
+  above predate this change.
+- A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
+  the full request rate, because expiry marks take read cycles ahead of the
+  walker. Mass-cancel completion and the order-table scrub slow down with it.
