@@ -606,7 +606,7 @@ are read and written in one access across parallel macros.
    * - Free-slot list, age queue
      - ptr_ord
      - 32,768 and 16,384
-     - 1
+     - 1 and 2
 
 Every ``ptr_ram`` picks its storage from its depth and its size in bits when
 it is elaborated:
@@ -833,6 +833,7 @@ The RAMs under ``ptr_top``:
      - ``u_ord.u_keys.g_bank[b].u_ram``, ``u_ord.u_free.u_ram``,
        ``u_ord.u_age.u_ram``
      - Bucket (columns ``2 × way + word``), list position, queue position
+       (column 0 the request, column 1 its data slot)
    * - Feedback sequence
      - ``u_fb.u_sequence.u_table``
      - Session; the stored word is the expected number minus one
