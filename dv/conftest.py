@@ -1,26 +1,36 @@
-"""Keep tests that share a simulation build on one pytest-xdist worker."""
+"""Shared pytest settings of the cocotb tests."""
+
+import os
+import shutil
 
 import pytest
 
+from dv.common import jobs
 
-def build_group(item):
-    """Name the build folder a test uses, so that one worker owns it."""
-    path = item.path.as_posix()
-    name = item.name
-    if "/dv/top/" in path:
-        size = name.rsplit("[", 1)[-1].rstrip("]")
-        return f"top_{size}"
-    if "/dv/unit/" in path:
-        unit = item.path.parent.name
-        return f"{unit}_default" if "default" in name else f"{unit}_small"
-    return item.path.stem
+
+def pytest_addoption(parser):
+    parser.addoption("--build-only", action="store_true",
+                     help="build the model of every selected test once, and run no test")
 
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long measurement, run by its own make target")
     config.addinivalue_line("markers", "gls: gate-level simulation of a synthesized netlist, run by make gls")
+    if config.getoption("--build-only"):
+        os.environ["PTR_BUILD_ONLY"] = "1"
+
+    # Share the job budget between the workers and their C++ compiles
+    if hasattr(config, "workerinput") or config.option.collectonly:
+        return
+    workers = getattr(config.option, "numprocesses", None) or 0
+    folder = jobs.start(workers if workers > 0 else jobs.budget(), "pytest")
+    config.add_cleanup(lambda: shutil.rmtree(folder, ignore_errors=True))
 
 
-def pytest_collection_modifyitems(config, items):
-    for item in items:
-        item.add_marker(pytest.mark.xdist_group(build_group(item)))
+@pytest.hookimpl(wrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    # Take a job slot for each test on a worker
+    if not hasattr(item.config, "workerinput"):
+        return (yield)
+    with jobs.Slot():
+        return (yield)

@@ -1,10 +1,17 @@
 """Build and run helpers shared by every cocotb test."""
 
+import contextlib
+import fcntl
+import hashlib
+import json
 import os
 import re
+import shutil
 import sys
+import time
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -15,12 +22,13 @@ BUILD = Path(os.environ.get("PTR_BUILD_DIR", ROOT / "build"))
 # make coverage sets this to build instrumented models in their own folders
 COVERAGE = os.environ.get("PTR_COVERAGE", "") not in ("", "0")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(DV / "coverage.vlt")]
-
-
-def coverage_file():
-    """Name the coverage data file of the running pytest item."""
-    node = os.environ.get("PYTEST_CURRENT_TEST", "standalone").rsplit(" ", 1)[0]
-    return BUILD / "cov" / "data" / (re.sub(r"[^A-Za-z0-9_.-]+", "_", node) + ".dat")
+# The first phase of make test and make coverage only builds the models
+BUILD_ONLY = os.environ.get("PTR_BUILD_ONLY", "") not in ("", "0")
+# Mutant runs compile through ccache and name their sources relative to the
+# copy's root, which holds rtl/ and a link to dv/, so that unchanged modules
+# give the same C++ in every copy
+CCACHE = os.environ.get("PTR_CCACHE", "") not in ("", "0")
+SOURCE_ROOT = RTL.parent if (RTL.parent / "dv").is_dir() and RTL.parent != ROOT else None
 
 
 def read_filelist(path):
@@ -37,31 +45,54 @@ def read_filelist(path):
     return sources
 
 
-def run_cocotb(
-    name,
-    toplevel,
-    sources,
-    test_module,
-    parameters=None,
-    defines=None,
-    sva=True,
-    testcase=None,
-    seed=1,
-    extra_build_args=(),
-    plusargs=(),
-    public_all=False,
-):
-    """Build one Verilator model under build/<name> and run a cocotb module on it.
+def item_name():
+    """Name the running pytest item in a form fit for a file name."""
+    node = os.environ.get("PYTEST_CURRENT_TEST", "standalone").rsplit(" ", 1)[0]
+    return re.sub(r"[^A-Za-z0-9_.-]+", "_", node)
 
-    Assertions are on, the model starts from random register and memory
-    contents, and a failing cocotb test fails the caller through results.xml.
-    With PTR_COVERAGE set, the model is built with line, branch and user
-    coverage under build/cov and each pytest item writes its own data file.
+
+def coverage_file():
+    """Name the coverage data file of the running pytest item."""
+    return BUILD / "cov" / "data" / (item_name() + ".dat")
+
+
+def source_name(path):
+    """Name a source relative to the copy's root in a mutant run, else by its absolute path."""
+    text = str(path)
+    if SOURCE_ROOT:
+        for base, prefix in ((RTL, "rtl"), (DV, "dv")):
+            for form in (str(base), str(base.resolve())):
+                if text == form or text.startswith(form + "/"):
+                    return prefix + text[len(form):]
+    return text
+
+
+@contextlib.contextmanager
+def build_lock(build_dir, wait=True):
+    """Hold the lock of a build folder, so that one process at a time builds it."""
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as handle:
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | (0 if wait else fcntl.LOCK_NB))
+        except BlockingIOError:
+            yield False
+            return
+        yield True
+
+
+def build_model(name, toplevel, sources, parameters=None, defines=None, sva=True, extra_build_args=(),
+                public_all=False):
+    """Build one Verilator model once and return its runner and folder.
+
+    The folder is build/<name>-<key>, where the key is a hash of everything
+    that goes into the model, so that tests with the same model share it
+    and tests with different ones never do. A lock keeps two workers from
+    building it at once.
     """
-    build_dir = BUILD / "cov" / name if COVERAGE else BUILD / name
     all_sources = [Path(s) for s in sources] + read_filelist(DV / "macros.f")
     if sva:
         all_sources += read_filelist(DV / "sva" / "sva.f")
+    all_sources = list(dict.fromkeys(all_sources))
     build_args = [
         "--assert",
         "--timing",
@@ -81,34 +112,106 @@ def run_cocotb(
     ] + list(extra_build_args)
     if COVERAGE:
         build_args += COVERAGE_ARGS
+    settings = {
+        "toplevel": toplevel,
+        "sources": [source_name(s) for s in all_sources],
+        "includes": [source_name(RTL)],
+        "parameters": {k: str(v) for k, v in (parameters or {}).items()},
+        "defines": {k: str(v) for k, v in (defines or {}).items()},
+        "build_args": build_args,
+        "public_all": public_all,
+    }
+    key = hashlib.sha256(json.dumps(settings, sort_keys=True).encode()).hexdigest()[:10]
+    build_dir = (BUILD / "cov" if COVERAGE else BUILD) / f"{name}-{key}"
+
+    if CCACHE and shutil.which("ccache") is None:
+        raise RuntimeError("PTR_CCACHE is set but ccache is not installed (Debian package ccache)")
+
+    runner = get_runner("verilator")
+    full_command = runner._build_command
+
+    def build_command():
+        commands = full_command()
+        if not public_all:
+            # Make only the top-level ports public: marking every signal public
+            # multiplies the C++ compile time of the full design. Memories keep
+            # their own public_flat_rw marking for backdoor access.
+            commands[0] = [a for a in commands[0] if a != "--public-flat-rw"] + ["--public-depth", "1"]
+        # Drop the runner's own -j, so that the C++ compile takes its jobs from
+        # the jobserver in MAKEFLAGS and stays inside the run's job budget
+        make = commands[1]
+        index = make.index("-j")
+        commands[1] = make[:index] + make[index + 2:]
+        if SOURCE_ROOT:
+            commands[0] = [("-I" + source_name(a[2:])) if a.startswith("-I") else source_name(a)
+                           for a in commands[0]]
+        if CCACHE:
+            commands[1].append("OBJCACHE=ccache")
+        return commands
+
+    runner._build_command = build_command
+
+    # Build only what has not been built, or wait for the worker building it
+    with build_lock(build_dir, wait=not BUILD_ONLY) as locked:
+        if not locked:
+            pytest.skip(f"{name} is being built by another worker")
+        model = build_dir / toplevel
+        before = model.stat().st_mtime_ns if model.is_file() else None
+        start = time.monotonic()
+        runner.build(
+            sources=[str(s) for s in all_sources],
+            includes=[str(RTL)],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=build_args,
+            build_dir=str(build_dir),
+            cwd=str(SOURCE_ROOT or build_dir),
+            timescale=("1ns", "1ps"),
+            always=False,
+        )
+        if model.stat().st_mtime_ns != before:
+            (build_dir / "settings.json").write_text(json.dumps(settings, indent=1, sort_keys=True) + "\n")
+            message = f"built {build_dir.relative_to(BUILD)} in {time.monotonic() - start:.0f} s"
+        else:
+            message = f"{build_dir.relative_to(BUILD)} up to date"
+    if BUILD_ONLY:
+        pytest.skip(message)
+    return runner, build_dir
+
+
+def run_cocotb(
+    name,
+    toplevel,
+    sources,
+    test_module,
+    parameters=None,
+    defines=None,
+    sva=True,
+    testcase=None,
+    seed=1,
+    extra_build_args=(),
+    plusargs=(),
+    public_all=False,
+):
+    """Build a Verilator model, or find it built, and run a cocotb module on it.
+
+    Assertions are on, the model starts from random register and memory
+    contents, and a failing cocotb test fails the caller through its results
+    file. Each pytest item runs in a folder of its own. With PTR_COVERAGE
+    set, the model is built with line, branch and user coverage under
+    build/cov and each pytest item writes its own data file.
+    """
+    runner, build_dir = build_model(name, toplevel, sources, parameters, defines, sva, extra_build_args,
+                                    public_all)
+    test_dir = build_dir.parent / "tests" / item_name()
+    if test_dir.exists():
+        shutil.rmtree(test_dir)
+    if COVERAGE:
         data_file = coverage_file()
         data_file.parent.mkdir(parents=True, exist_ok=True)
         data_file.unlink(missing_ok=True)
         plusargs = list(plusargs) + [f"+verilator+coverage+file+{data_file}"]
-    runner = get_runner("verilator")
-    if not public_all:
-        # Make only the top-level ports public: marking every signal public
-        # multiplies the C++ compile time of the full design. Memories keep
-        # their own public_flat_rw marking for backdoor access.
-        full_command = runner._build_command
-
-        def narrow_command():
-            commands = full_command()
-            commands[0] = [a for a in commands[0] if a != "--public-flat-rw"] + ["--public-depth", "1"]
-            return commands
-
-        runner._build_command = narrow_command
-    runner.build(
-        sources=[str(s) for s in dict.fromkeys(all_sources)],
-        includes=[str(RTL)],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=build_args,
-        build_dir=str(build_dir),
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
     module_dir = str(Path(test_module).parent) if os.sep in str(test_module) else None
     # The cocotb runner hands the simulator this process's sys.path as its
     # PYTHONPATH, so the test's own folders go there.
@@ -123,7 +226,7 @@ def run_cocotb(
         test_module=Path(test_module).stem if module_dir else test_module,
         hdl_toplevel=toplevel,
         build_dir=str(build_dir),
-        test_dir=str(build_dir),
+        test_dir=str(test_dir),
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
