@@ -10,7 +10,9 @@ run: check that every row is enabled, proved equivalent by a named eqy
 configuration or waived with a reason, then apply each row enabled for CI to
 a copy of rtl/, build and run the row's test on it, and report killed or
 survived. A copy that does not build, a crash and a time-out count as
-neither, and fail the run.
+neither, and fail the run. The unchanged models are built first through
+ccache, so that each copy recompiles only the C++ of what its row changed,
+and a row's test stops at its first failing cocotb test.
 """
 
 import argparse
@@ -27,6 +29,9 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT))
+from dv.common import jobs  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants.tsv"
 MACRO_MODELS = [str(ROOT / line) for line in (ROOT / "dv" / "macros.f").read_text().split()]
 FIELDS = ["id", "unit", "class", "file", "old", "new", "test", "in_ci", "note"]
@@ -36,6 +41,12 @@ HEADER = (
 )
 # A mutant whose test runs longer than this counts as not killed
 TEST_LIMIT = 1800
+# Compiler cache shared by the reference build and every copy
+CCACHE_ENV = {
+    "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+    "CCACHE_NOHASHDIR": "1",
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+}
 # The regression summary of cocotb, showing a failed test
 COCOTB_FAIL = re.compile(r"\*\* TESTS=\d+ PASS=\d+ FAIL=[1-9]")
 
@@ -210,12 +221,22 @@ def run(args):
     if not rows:
         print("mutants: no row enabled")
         return 0
-    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
-    print(f"mutants: {len(rows)} rows, {jobs} at a time", flush=True)
+    if shutil.which("ccache") is None:
+        print("mutants: ccache is not installed (Debian package ccache); without it every mutant "
+              "recompiles its whole model")
+        return 1
+    count = args.jobs or jobs.budget()
+    folder = jobs.start(count, "mutants")
+    os.environ.update(CCACHE_ENV)
+    print(f"mutants: {len(rows)} rows, up to {count} at a time", flush=True)
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=count) as pool:
+        if not build_reference(pool, rows):
+            shutil.rmtree(folder, ignore_errors=True)
+            return 1
         verdicts = pool.map(run_one, rows)
         results = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
+    shutil.rmtree(folder, ignore_errors=True)
     killed = sum(1 for r in results.values() if r == "killed")
     survived = [i for i, r in results.items() if r == "survived"]
     broken = [i for i, r in results.items() if r not in ("killed", "survived")]
@@ -228,18 +249,60 @@ def run(args):
     return 1 if survived or broken else 0
 
 
-def run_one(row):
+def stage(work):
+    """Make a copy of rtl/ under work, beside a link to dv/, as the runner expects of a mutant."""
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "dv").symlink_to(ROOT / "dv")
+
+
+def test_environment(work):
+    return dict(os.environ, PTR_RTL_DIR=str(work / "rtl"), PTR_BUILD_DIR=str(work / "build"), PTR_CCACHE="1",
+                COCOTB_MAX_FAILURES="1")
+
+
+def build_reference(pool, rows):
+    """Build the unchanged model of every row's test once, to fill the compiler cache."""
+    work = ROOT / "build" / "mutants" / "reference"
+    stage(work)
+    tests = list(dict.fromkeys(row["test"] for row in rows))
+    print(f"mutants: building the unchanged models of {len(tests)} tests", flush=True)
     start = time.monotonic()
-    verdict = run_copy(row)
+
+    def build(test):
+        with jobs.Slot():
+            return subprocess.run(
+                [sys.executable, "-m", "pytest", "-q", "-rs", "-p", "no:cacheprovider", "--build-only"]
+                + shlex.split(test),
+                cwd=ROOT,
+                env=test_environment(work),
+                capture_output=True,
+                text=True,
+            )
+
+    status = True
+    for index, (test, result) in enumerate(zip(tests, pool.map(build, tests))):
+        log = work / f"build{index}.log"
+        log.write_text(result.stdout + result.stderr)
+        if result.returncode != 0:
+            print(f"mutants: the unchanged models of {test} did not build, see {log}")
+            status = False
+    print(f"mutants: unchanged models built in {time.monotonic() - start:.0f} s", flush=True)
+    return status
+
+
+def run_one(row):
+    with jobs.Slot():
+        start = time.monotonic()
+        verdict = run_copy(row)
     print(f"mutant {row['id']}: {verdict} after {time.monotonic() - start:.0f} s", flush=True)
     return verdict
 
 
 def run_copy(row):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
-    if work.exists():
-        shutil.rmtree(work)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
+    stage(work)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
@@ -248,7 +311,7 @@ def run_copy(row):
         return "gone"
     lines[hits[0]] = row["new"] + "\n"
     target.write_text("".join(lines))
-    env = dict(os.environ, PTR_RTL_DIR=str(work / "rtl"), PTR_BUILD_DIR=str(work / "build"))
+    env = test_environment(work)
     lint = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/ptr.f"]
         + MACRO_MODELS + ["--top-module", "ptr_top"],
@@ -298,7 +361,8 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
     p_run.add_argument("--ids", default="")
-    p_run.add_argument("--jobs", type=int, default=0, help="mutants run at once (default: half the cores)")
+    p_run.add_argument("--jobs", type=int, default=0,
+                       help="jobs at once, counting compiles, when make gives no jobserver (default: every core)")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
