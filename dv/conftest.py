@@ -23,7 +23,7 @@ def pytest_configure(config):
     if hasattr(config, "workerinput") or config.option.collectonly:
         return
     workers = getattr(config.option, "numprocesses", None) or 0
-    folder = jobs.start(workers if workers > 0 else jobs.budget(), "pytest")
+    folder = jobs.start(workers if workers > 0 else jobs.cores(), "pytest")
     config.add_cleanup(lambda: shutil.rmtree(folder, ignore_errors=True))
 
 

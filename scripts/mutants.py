@@ -225,7 +225,7 @@ def run(args):
         print("mutants: ccache is not installed (Debian package ccache); without it every mutant "
               "recompiles its whole model")
         return 1
-    count = args.jobs or jobs.budget()
+    count = args.jobs or jobs.cores()
     folder = jobs.start(count, "mutants")
     os.environ.update(CCACHE_ENV)
     print(f"mutants: {len(rows)} rows, up to {count} at a time", flush=True)

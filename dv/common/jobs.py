@@ -13,15 +13,13 @@ FIFO = re.compile(r"--jobserver-auth=fifo:(\S+)")
 JOBS_FLAG = re.compile(r"(^|\s)-j\s*\d*(?=\s|$)")
 
 
+# Jobserver fifos this process made, kept open while it runs so that they never read empty
+OWN_FIFOS = []
+
+
 def cores():
-    """Count the cores this process may run on, as taskset and cgroups set them."""
+    """Count the cores this process may run on, as taskset sets them."""
     return len(os.sched_getaffinity(0))
-
-
-def budget():
-    """Return the number of jobs a run may use: PTR_JOBS, else every available core."""
-    value = os.environ.get("PTR_JOBS", "")
-    return int(value) if value.isdigit() and int(value) > 0 else cores()
 
 
 def jobserver():
@@ -41,9 +39,8 @@ def start(jobs, name):
     if jobserver() is None:
         path = os.path.join(folder, "jobserver")
         os.mkfifo(path)
-        # Keep the fifo open for as long as this process runs, so that it never reads empty
-        start.fifo = os.open(path, os.O_RDWR)
-        os.write(start.fifo, b"+" * (jobs - 1))
+        OWN_FIFOS.append(os.open(path, os.O_RDWR))
+        os.write(OWN_FIFOS[-1], b"+" * (jobs - 1))
         flags = JOBS_FLAG.sub(" ", os.environ.get("MAKEFLAGS", "")).strip()
         os.environ["MAKEFLAGS"] = f"{flags} -j{jobs} --jobserver-auth=fifo:{path}".strip()
     os.environ["PTR_SLOT_LOCK"] = os.path.join(folder, "slot.lock")
@@ -58,8 +55,7 @@ class Slot:
     every job runs at once.
     """
 
-    def __init__(self, label=""):
-        self.label = label
+    def __init__(self):
         self.lock = None
         self.fifo = None
         self.token = None
@@ -71,7 +67,6 @@ class Slot:
             return self
         lock = os.open(lock_path, os.O_RDWR | os.O_CREAT, 0o644)
         fifo = os.open(path, os.O_RDWR | os.O_NONBLOCK)
-        waited = False
         while True:
             try:
                 fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
@@ -88,9 +83,6 @@ class Slot:
                 self.fifo, self.token = fifo, token
                 os.close(lock)
                 return self
-            if not waited and self.label:
-                print(f"jobs: {self.label} waits for a free slot", flush=True)
-                waited = True
             time.sleep(0.2)
 
     def __exit__(self, *exc):
