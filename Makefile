@@ -6,7 +6,8 @@ MACRO_LIST ?= dv/macros.f
 MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 MID_SIZES ?= -GNUM_SESSIONS=256 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=16384
 ELAB_LOG ?= build/elab/yosys.log
-JOBS ?= auto
+JOBS ?= $(shell nproc)
+TESTS ?= -m "not slow and not gls" dv
 GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
 PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
@@ -26,14 +27,16 @@ lint:
 elab:
 	scripts/elab.sh $(TOP) "$(RTL_LIST) $(MACRO_LIST)" $(ELAB_LOG)
 
-# Run every unit and top-level test; tests sharing a build stay on one worker
+# Build every model the tests need, then spread the tests over every worker
 test:
-	python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
+	python3 -m pytest -q -rs -n $(JOBS) --build-only $(TESTS)
+	python3 -m pytest -v -n $(JOBS) --dist worksteal $(TESTS)
 
 # Run the same tests on models built with coverage, then merge and check the floors
 coverage:
 	rm -rf build/cov/data
-	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist loadgroup -m "not slow and not gls" dv
+	PTR_COVERAGE=1 python3 -m pytest -q -rs -n $(JOBS) --build-only $(TESTS)
+	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist worksteal $(TESTS)
 	python3 scripts/coverage.py --marker "not slow and not gls" build/cov
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
@@ -46,7 +49,7 @@ model:
 
 # Run the mutants enabled in dv/mutants.tsv against their tests
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # Prove the formal properties at small sizes and the surviving mutants equivalent
 formal:
@@ -54,10 +57,11 @@ formal:
 	scripts/eqy.sh build/eqy
 
 # Checks run by continuous integration. The three long targets run side by
-# side because the coverage run spends most of its time on one worker.
+# side on one jobserver of JOBS slots, and each of their tests, mutants,
+# proof tasks and C++ compiles waits for a slot.
 ci:
 	$(MAKE) lint elab
-	$(MAKE) -j3 --output-sync=target coverage mutants formal
+	$(MAKE) -j$(JOBS) coverage mutants formal
 
 # Synthesize the full-size design and time it at the slow corner (outside CI)
 synth:

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof in formal/
+# Run the SymbiYosys proofs in formal/
 #
-# Usage: scripts/formal.sh [BUILD_DIR]
+# Usage: scripts/formal.sh [BUILD_DIR] [PROOF ...]
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "${1:-$root/build/formal}")
+shift || true
 # Every process of a proof gets the same CPU time on any host, so a verdict
 # does not depend on the host's cores. The limit is about nine times the
 # slowest task's CPU time on an idle host, because CPU time itself grows
@@ -22,7 +23,14 @@ command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 mkdir -p "$build"
 cd "$root/formal"
 
+# Pick the proofs, every one unless some are named
 proofs=(*.sby)
+if [ "$#" -gt 0 ]; then
+  proofs=()
+  for name in "$@"; do
+    proofs+=("${name%.sby}.sby")
+  done
+fi
 [ -e "${proofs[0]}" ] || { echo "formal: no .sby file in formal/"; exit 1; }
 
 # Run one task and leave its verdict line in BUILD/NAME_TASK.result
@@ -81,6 +89,12 @@ for proof in "${proofs[@]}"; do
 done
 echo "formal: ${#tasks[@]} tasks, $jobs at a time, $cpu_limit s of CPU per process"
 
+# Take a slot of the make jobserver for each task, when make gives one, so
+# that the proofs share the cores with the other targets of make ci
+export -f run_task
+export build cpu_limit wall_limit TIMEFORMAT
+export PTR_SLOT_LOCK="$build/slot.lock"
+
 start=$SECONDS
 running=0
 for entry in "${tasks[@]}"; do
@@ -88,7 +102,7 @@ for entry in "${tasks[@]}"; do
     wait -n || true
     running=$((running - 1))
   fi
-  run_task $entry &
+  python3 "$root/dv/common/jobs.py" run bash -euo pipefail -c 'run_task "$@"' run_task $entry &
   running=$((running + 1))
 done
 wait || true

@@ -65,8 +65,8 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 ## Building and testing
 
 The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, Python 3.11 and the packages in `dv/requirements.txt`. The test command
-is:
+eqy, ccache, Python 3.11 and the packages in `dv/requirements.txt`. The test
+command is:
 
 ```
 make ci
@@ -82,6 +82,17 @@ and `make formal` side by side:
 | `make coverage` | Every unit and top-level cocotb test, with the bound assertions and formal properties on, on models built with line, branch and user coverage. It fails below 90% of the lines or branches of `rtl/`, on an exclusion in `dv/coverage_exclusions.tsv` that matches nothing, and on a cover property that was never hit |
 | `make mutants` | Applies each enabled row of `dv/mutants.tsv` (deliberate test bugs) to a copy of `rtl/` and runs its test, which must fail |
 | `make formal` | SymbiYosys proofs of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list at small sizes, and the eqy proofs of the equivalent mutants |
+
+The three long targets share one make jobserver with a slot per core that
+`nproc` reports (set `JOBS` to change it), and every test, mutant, proof
+task and C++ compile of the simulators takes a slot, so the host is never
+asked for more jobs than it has cores. `make test` and `make coverage` first
+build each distinct simulator of the selected tests once, in a folder under
+`build/` named by a hash of its sources, parameters and options, and then
+spread the tests over all pytest workers, each test in a folder of its own.
+`make mutants` builds the unchanged models through ccache before the
+mutants, so that a mutant recompiles only the C++ of what its row changed,
+and a mutant's test stops at its first failing cocotb test.
 
 Other targets run outside CI:
 
@@ -266,12 +277,11 @@ been measured again.
   simulation). Row 1 is waived because its eqy proof, which passed before
   the order tracker was split, now leaves partitions open; the setup has
   not been reworked.
-- CI runs past its half-hour aim. On this revision, `bash .ci/run` from a
-  fresh clone passed in 41 minutes on an eight-core machine that one
-  layout's global routing shared for its first ten minutes. The tests of
-  `make coverage` took 32 minutes and `make mutants` 28 minutes, side by
-  side with `make formal`. It has not been timed on a two-core machine,
-  where it will take several times as long.
+- CI aims at half an hour on eight cores and must finish within 90 minutes
+  on two. The previous revision, which gave each long target every core and
+  kept the tests of one simulator on one worker, passed in 41 minutes on an
+  eight-core machine that one layout's global routing shared for its first
+  ten minutes. This revision has not been timed on a whole CI run.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
