@@ -53,8 +53,8 @@ mutants:
 
 # Prove the formal properties at small sizes and the surviving mutants equivalent
 formal:
-	scripts/formal.sh build/formal
-	scripts/eqy.sh build/eqy
+	python3 dv/common/jobs.py share scripts/formal.sh build/formal
+	python3 dv/common/jobs.py share scripts/eqy.sh build/eqy
 
 # Checks run by continuous integration. The three long targets run side by
 # side on one jobserver of JOBS slots, and each of their tests, mutants,

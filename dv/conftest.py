@@ -1,7 +1,6 @@
 """Shared pytest settings of the cocotb tests."""
 
 import os
-import shutil
 
 import pytest
 
@@ -19,12 +18,13 @@ def pytest_configure(config):
     if config.getoption("--build-only"):
         os.environ["PTR_BUILD_ONLY"] = "1"
 
-    # Share the job budget between the workers and their C++ compiles
+    # Share the job slots between the workers and their C++ compiles
     if hasattr(config, "workerinput") or config.option.collectonly:
         return
     workers = getattr(config.option, "numprocesses", None) or 0
-    folder = jobs.start(workers if workers > 0 else jobs.cores(), "pytest")
-    config.add_cleanup(lambda: shutil.rmtree(folder, ignore_errors=True))
+    sharing = jobs.share(workers or jobs.cores(), lend=workers > 0)
+    sharing.__enter__()
+    config.add_cleanup(lambda: sharing.__exit__(None, None, None))
 
 
 @pytest.hookimpl(wrapper=True)

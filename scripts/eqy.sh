@@ -47,7 +47,7 @@ prove() {
 
   local rc=0
   # Hold one slot of the make jobserver for each partition eqy runs at once
-  (cd "$run" && PTR_SLOT_LOCK="$build/slot.lock" python3 "$root/dv/common/jobs.py" run --slots "$jobs" \
+  (cd "$run" && python3 "$root/dv/common/jobs.py" run --slots "$jobs" \
     timeout --kill-after=10 "$limit" eqy -j "$jobs" -d work "$config") >>"$run.log" 2>&1 || rc=$?
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     echo TIMEOUT

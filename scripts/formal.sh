@@ -93,7 +93,6 @@ echo "formal: ${#tasks[@]} tasks, $jobs at a time, $cpu_limit s of CPU per proce
 # that the proofs share the cores with the other targets of make ci
 export -f run_task
 export build cpu_limit wall_limit TIMEFORMAT
-export PTR_SLOT_LOCK="$build/slot.lock"
 
 start=$SECONDS
 running=0

@@ -226,17 +226,14 @@ def run(args):
               "recompiles its whole model")
         return 1
     count = args.jobs or jobs.cores()
-    folder = jobs.start(count, "mutants")
     os.environ.update(CCACHE_ENV)
     print(f"mutants: {len(rows)} rows, up to {count} at a time", flush=True)
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=count) as pool:
+    with jobs.share(count, lend=True), concurrent.futures.ThreadPoolExecutor(max_workers=count) as pool:
         if not build_reference(pool, rows):
-            shutil.rmtree(folder, ignore_errors=True)
             return 1
         verdicts = pool.map(run_one, rows)
         results = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
-    shutil.rmtree(folder, ignore_errors=True)
     killed = sum(1 for r in results.values() if r == "killed")
     survived = [i for i, r in results.items() if r == "survived"]
     broken = [i for i, r in results.items() if r not in ("killed", "survived")]

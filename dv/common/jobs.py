@@ -1,20 +1,18 @@
 """Job slots shared through the make jobserver."""
 
 import contextlib
-import fcntl
 import os
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
 import time
 
 FIFO = re.compile(r"--jobserver-auth=fifo:(\S+)")
-JOBS_FLAG = re.compile(r"(^|\s)-j\s*\d*(?=\s|$)")
-
-
-# Jobserver fifos this process made, kept open while it runs so that they never read empty
-OWN_FIFOS = []
+JOBS_FLAG = re.compile(r"(^|\s)-j\s*(\d*)(?=\s|$)")
+# Seconds to wait for a lent slot to come back before leaving it to make
+RETURN_WAIT = 600
 
 
 def cores():
@@ -23,90 +21,106 @@ def cores():
 
 
 def jobserver():
-    """Return the path of the jobserver fifo that make handed down, or None."""
+    """Return the path of the jobserver fifo in MAKEFLAGS, or None."""
     match = FIFO.search(os.environ.get("MAKEFLAGS", ""))
     return match.group(1) if match else None
 
 
-def start(jobs, name):
-    """Give this process and its children a jobserver and a shared slot of their own.
+def total():
+    """Return the number of slots of the jobserver in MAKEFLAGS."""
+    counts = [int(match.group(2)) for match in JOBS_FLAG.finditer(os.environ.get("MAKEFLAGS", "")) if match.group(2)]
+    return counts[-1] if counts else 1
+
+
+@contextlib.contextmanager
+def share(jobs, lend):
+    """Run the body with a jobserver that this process and its children take slots from.
 
     A jobserver from make is kept, so that every target of one make run draws
-    on the same slots. Otherwise a fifo with jobs - 1 tokens is made, because
-    this process holds the first slot as make's own children do.
+    on the same slots. Otherwise a fifo of jobs slots is made. A process that
+    only waits for its children lends them its own slot, which make counts as
+    taken while the process runs, and takes it back at the end.
     """
-    folder = tempfile.mkdtemp(prefix=f"ptr-{name}-")
+    folder = None
+    lent = None
     if jobserver() is None:
+        folder = tempfile.mkdtemp(prefix="ptr-jobs-")
         path = os.path.join(folder, "jobserver")
         os.mkfifo(path)
-        OWN_FIFOS.append(os.open(path, os.O_RDWR))
-        os.write(OWN_FIFOS[-1], b"+" * (jobs - 1))
+        fifo = os.open(path, os.O_RDWR)
+        os.write(fifo, b"+" * (jobs if lend else jobs - 1))
+        # Put the options first with a leading space, as make writes them, because
+        # make ignores a MAKEFLAGS that starts with a dash and no space
         flags = JOBS_FLAG.sub(" ", os.environ.get("MAKEFLAGS", "")).strip()
-        os.environ["MAKEFLAGS"] = f"{flags} -j{jobs} --jobserver-auth=fifo:{path}".strip()
-    os.environ["PTR_SLOT_LOCK"] = os.path.join(folder, "slot.lock")
-    return folder
+        if flags and not flags.startswith("-"):
+            flags = "-" + flags
+        os.environ["MAKEFLAGS"] = f" -j{jobs} --jobserver-auth=fifo:{path} {flags}".rstrip()
+    elif lend:
+        lent = os.open(jobserver(), os.O_RDWR | os.O_NONBLOCK)
+        os.write(lent, b"+")
+    try:
+        yield
+    finally:
+        if folder:
+            os.close(fifo)
+            shutil.rmtree(folder, ignore_errors=True)
+        if lent is not None:
+            take_back(lent)
+
+
+def take_back(fifo):
+    # Read one slot back from make's jobserver once the children have returned theirs
+    deadline = time.monotonic() + RETURN_WAIT
+    while time.monotonic() < deadline:
+        try:
+            if os.read(fifo, 1):
+                break
+        except BlockingIOError:
+            time.sleep(0.2)
+    else:
+        print("jobs: a lent slot did not come back, so make runs one job more", flush=True)
+    os.close(fifo)
 
 
 class Slot:
-    """Hold one job slot while a job runs.
-
-    The group's own slot is a lock file named by PTR_SLOT_LOCK, and any
-    further slot is a token read from the jobserver. Without a jobserver
-    every job runs at once.
-    """
+    """Hold one slot of the jobserver in MAKEFLAGS while a job runs; without one, run at once."""
 
     def __init__(self):
-        self.lock = None
         self.fifo = None
         self.token = None
 
     def __enter__(self):
         path = jobserver()
-        lock_path = os.environ.get("PTR_SLOT_LOCK")
-        if path is None or lock_path is None:
-            return self
-        lock = os.open(lock_path, os.O_RDWR | os.O_CREAT, 0o644)
-        fifo = os.open(path, os.O_RDWR | os.O_NONBLOCK)
-        while True:
-            try:
-                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                self.lock = lock
-                os.close(fifo)
-                return self
-            except BlockingIOError:
-                pass
-            try:
-                token = os.read(fifo, 1)
-            except BlockingIOError:
-                token = b""
-            if token:
-                self.fifo, self.token = fifo, token
-                os.close(lock)
-                return self
-            time.sleep(0.2)
+        if path is not None:
+            self.fifo = os.open(path, os.O_RDWR)
+            self.token = os.read(self.fifo, 1)
+        return self
 
     def __exit__(self, *exc):
-        if self.lock is not None:
-            os.close(self.lock)
         if self.fifo is not None:
             os.write(self.fifo, self.token)
             os.close(self.fifo)
-        self.lock = self.fifo = self.token = None
+        self.fifo = self.token = None
         return False
 
 
 def main():
-    # Run one command in one or more slots, for shell scripts
+    # Run one command in a number of slots, or give it a jobserver to share
     arguments = sys.argv[1:]
-    if arguments[:1] != ["run"]:
-        print("usage: python3 dv/common/jobs.py run [--slots N] COMMAND [ARG ...]")
+    if not arguments or arguments[0] not in ("run", "share"):
+        print("usage: python3 dv/common/jobs.py run [--slots N] COMMAND [ARG ...]\n"
+              "       python3 dv/common/jobs.py share COMMAND [ARG ...]")
         return 2
+    if arguments[0] == "share":
+        with share(cores(), lend=True):
+            return subprocess.run(arguments[1:]).returncode
     count = 1
     if arguments[1:2] == ["--slots"]:
         count = int(arguments[2])
         arguments = arguments[2:]
     with contextlib.ExitStack() as stack:
-        for _ in range(count):
+        # Never ask for more slots than the jobserver has
+        for _ in range(min(count, total()) if jobserver() else 0):
             stack.enter_context(Slot())
         return subprocess.run(arguments[1:]).returncode
 
