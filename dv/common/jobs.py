@@ -3,6 +3,7 @@
 import contextlib
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -12,7 +13,7 @@ import time
 FIFO = re.compile(r"--jobserver-auth=fifo:(\S+)")
 JOBS_FLAG = re.compile(r"(^|\s)-j\s*(\d*)(?=\s|$)")
 # Seconds to wait for a lent slot to come back before leaving it to make
-RETURN_WAIT = 600
+RETURN_WAIT = 1800
 
 
 def cores():
@@ -69,16 +70,17 @@ def share(jobs, lend):
 
 
 def take_back(fifo):
-    # Read one slot back from make's jobserver once the children have returned theirs
+    # Wait for a free slot as the other jobs do, since they may hold every slot for a while
     deadline = time.monotonic() + RETURN_WAIT
     while time.monotonic() < deadline:
+        select.select([fifo], [], [], deadline - time.monotonic())
         try:
             if os.read(fifo, 1):
-                break
+                os.close(fifo)
+                return
         except BlockingIOError:
-            time.sleep(0.2)
-    else:
-        print("jobs: a lent slot did not come back, so make runs one job more", flush=True)
+            pass
+    print("jobs: a lent slot did not come back, so make runs one job more", flush=True)
     os.close(fifo)
 
 
