@@ -7,7 +7,7 @@ MIN_SIZES ?= -GNUM_SESSIONS=64 -GNUM_INSTRUMENTS=1024 -GNUM_ORDERS=4096
 MID_SIZES ?= -GNUM_SESSIONS=256 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=16384
 ELAB_LOG ?= build/elab/yosys.log
 JOBS ?= $(shell nproc)
-TESTS ?= -m "not slow and not gls" dv
+MARKER ?= not slow and not gls
 GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
 PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
@@ -29,15 +29,15 @@ elab:
 
 # Build every model the tests need, then spread the tests over every worker
 test:
-	python3 -m pytest -q -rs -n $(JOBS) --build-only $(TESTS)
-	python3 -m pytest -v -n $(JOBS) --dist worksteal $(TESTS)
+	python3 -m pytest -q -rs -n $(JOBS) --build-only -m "$(MARKER)" dv
+	python3 -m pytest -v -n $(JOBS) --dist worksteal -m "$(MARKER)" dv
 
 # Run the same tests on models built with coverage, then merge and check the floors
 coverage:
 	rm -rf build/cov/data
-	PTR_COVERAGE=1 python3 -m pytest -q -rs -n $(JOBS) --build-only $(TESTS)
-	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist worksteal $(TESTS)
-	python3 scripts/coverage.py --marker "not slow and not gls" build/cov
+	PTR_COVERAGE=1 python3 -m pytest -q -rs -n $(JOBS) --build-only -m "$(MARKER)" dv
+	PTR_COVERAGE=1 python3 -m pytest -v -n $(JOBS) --dist worksteal -m "$(MARKER)" dv
+	python3 scripts/coverage.py --marker "$(MARKER)" build/cov
 
 # Measure the scrub period at the default sizes (outside CI, several minutes)
 scrub:
