@@ -84,15 +84,12 @@ and `make formal` side by side:
 | `make formal` | SymbiYosys proofs of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list at small sizes, and the eqy proofs of the equivalent mutants |
 
 The three long targets share one make jobserver with a slot per core that
-`nproc` reports (set `JOBS` to change it), and every test, mutant, proof
-task and C++ compile of the simulators takes a slot, so the host is never
-asked for more jobs than it has cores. `make test` and `make coverage` first
-build each distinct simulator of the selected tests once, in a folder under
-`build/` named by a hash of its sources, parameters and options, and then
-spread the tests over all pytest workers, each test in a folder of its own.
-`make mutants` builds the unchanged models through ccache before the
-mutants, so that a mutant recompiles only the C++ of what its row changed,
-and a mutant's test stops at its first failing cocotb test.
+`nproc` reports (`JOBS` sets another number), and every test, mutant, proof
+task and C++ compile waits for a slot. Each distinct simulator is built
+once, in a folder named by a hash of its sources, parameters and options,
+before its tests are spread over all pytest workers, each test in a folder
+of its own. Mutants compile through ccache, so that each recompiles only the
+C++ that its row changed, and stop at their first failing cocotb test.
 
 Other targets run outside CI:
 
