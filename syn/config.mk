@@ -26,6 +26,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Power grid with straps over every macro
+export PDN_TCL = $(PTR_ROOT)/syn/pdn.tcl
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
