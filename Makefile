@@ -10,8 +10,9 @@ JOBS ?= auto
 GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
 PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
+CELL_UNITS ?= ptr_exp ptr_ord
 
-.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr cells
 
 # Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
@@ -71,3 +72,7 @@ gls:
 # Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
 pnr:
 	scripts/pnr.sh build/pnr $(PNR_UNITS)
+
+# Synthesize units alone at the minimum sizes and count cells per submodule (outside CI)
+cells:
+	scripts/cells.sh build/cells $(CELL_UNITS)

@@ -58,6 +58,12 @@ ifeq ($(PTR_KEEP_UNITS),1)
 export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
 endif
 
+# Modules kept by name from a file, one a line. The names hold '$', so they
+# are read into a simply expanded variable, which make never expands again.
+ifneq ($(PTR_KEEP_MODULES_FILE),)
+export SYNTH_KEEP_MODULES := $(shell cat $(PTR_KEEP_MODULES_FILE))
+endif
+
 # Repair hold with 10 ps to spare, because detailed routing moves the
 # slack at the macro data pins by several picoseconds after repair (a 5 ps
 # margin left -0.8 ps at BC on a routed unit). With 15 ps, repair in clock
