@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize layout runs of the OpenROAD flow, one line per run."""
+"""Summarize layout runs of the OpenROAD flow, with the power-grid check."""
 
 import json
 import re
@@ -8,6 +8,8 @@ from pathlib import Path
 
 FLOW_PATH = "asap7/ptr/base"
 CORNERS = ("WC", "BC")
+SUPPLY_NETS = ("VDD", "VSS")
+LISTED_INSTANCES = 4
 
 
 class ReportError(Exception):
@@ -47,6 +49,50 @@ def corner_figures(path):
     return figures
 
 
+def error_file_instances(path):
+    if not path.is_file():
+        return []
+    return re.findall(r"srcs: inst:(\S+)", path.read_text(errors="replace"))
+
+
+def power_grid(logs, reports):
+    """Result of the final report's power-grid check per supply net."""
+    # A net whose check never ran counts as not found
+    results = {}
+    log = logs / "6_report.log"
+    if log.is_file():
+        unconnected = []
+        for line in log.read_text(errors="replace").splitlines():
+            match = re.search(r"\[WARNING PSM-0039\] Unconnected instance (\S+) at", line)
+            if match:
+                unconnected.append(match.group(1))
+                continue
+            match = re.search(r"\[INFO PSM-0040\] All shapes on net (\S+) are connected", line)
+            if match:
+                results[match.group(1)] = ("passed", [])
+                unconnected = []
+                continue
+            match = re.search(r"\[ERROR PSM-0069\] Check connectivity failed on (\S+?)\.?$", line)
+            if match:
+                net = match.group(1)
+                listed = error_file_instances(reports / f"{net}.rpt") or unconnected
+                results[net] = ("failed", listed)
+                unconnected = []
+    return {net: results.get(net, ("not found", [])) for net in SUPPLY_NETS}
+
+
+def grid_summary(results):
+    parts = []
+    for net, (status, instances) in results.items():
+        text = f"{net} {status}"
+        if instances:
+            shown = ", ".join(instances[:LISTED_INSTANCES])
+            more = len(instances) - LISTED_INSTANCES
+            text += f", {len(instances)} unconnected: {shown}" + (f" and {more} more" if more > 0 else "")
+        parts.append(text)
+    return "; ".join(parts)
+
+
 def summarize(run):
     logs = run / "logs" / FLOW_PATH
     reports = run / "reports" / FLOW_PATH
@@ -66,6 +112,10 @@ def summarize(run):
     return row
 
 
+def grid_of(run):
+    return power_grid(run / "logs" / FLOW_PATH, run / "reports" / FLOW_PATH)
+
+
 def main():
     runs = [Path(arg) for arg in sys.argv[1:]]
     if not runs:
@@ -79,20 +129,29 @@ def main():
     print(header)
     failed = False
     for run in runs:
+        grid = grid_of(run)
+        grid_passed = all(status == "passed" for status, _ in grid.values())
         try:
             row = summarize(run)
         except (ReportError, ValueError) as error:
             print(f"{run.name:12} FAILED: {error}")
+            print(f"{'':12} power grid: {grid_summary(grid)}")
             failed = True
             continue
         slacks = [row[(c, k)] for c in CORNERS for k in ("setup", "hold")]
-        clean = all(worst >= 0 for worst, _ in slacks) and row["drc"] == 0 and row["unrouted"] == 0
+        clean = (
+            all(worst >= 0 for worst, _ in slacks)
+            and row["drc"] == 0
+            and row["unrouted"] == 0
+            and grid_passed
+        )
         failed |= not clean
         print(
             f"{row['run']:12} {row['cells']:>7} {row['area']:>9.1f} {row['macros']:>6} "
             + " ".join(f"{f'{worst:.1f}/{total:.1f}':>19}" for worst, total in slacks)
             + f" {row['drc']:>5} {row['unrouted']:>8}  {'clean' if clean else 'FAILS'}"
         )
+        print(f"{'':12} power grid: {grid_summary(grid)}")
     return 1 if failed else 0
 
 
