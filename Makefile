@@ -11,8 +11,9 @@ GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
 PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
 CELL_UNITS ?= ptr_exp ptr_ord
+GRID_UNITS ?= $(PNR_UNITS)
 
-.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr cells
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr grid cells
 
 # Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
@@ -72,6 +73,10 @@ gls:
 # Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
 pnr:
 	scripts/pnr.sh build/pnr $(PNR_UNITS)
+
+# Floorplan each unit and check that every macro is joined to the power grid (outside CI)
+grid:
+	scripts/grid.sh build/grid $(GRID_UNITS)
 
 # Synthesize units alone at the minimum sizes and count cells per submodule (outside CI)
 cells:
