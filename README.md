@@ -92,7 +92,9 @@ Other targets run outside CI:
 | `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
 | `make synth` | Synthesizes the full-size design with the OpenROAD flow, keeping the eight units as modules so that the report gives cells per unit, and times it at the slow corner before placement |
 | `make gls` | Synthesizes `ptr_top` at the minimum sizes and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
-| `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count and unrouted nets of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops |
+| `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count, unrouted nets and the result of the flow's final power-grid check of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops |
+| `make grid` | Runs the flow for each unit in `GRID_UNITS` through the floorplan and power grid only, then counts the M4 to M5 via columns of VDD and VSS on every macro and runs `check_power_grid` on both nets, with the logic cells removed because they are not placed yet |
+| `make cells` | Synthesizes each unit in `CELL_UNITS` alone at the minimum sizes with the flow's synthesis step, once flattened as `make pnr` lays it out and once with the unit's own submodules kept, and prints the cells and macros of the unit and of each submodule |
 
 ## Measured results
 
@@ -125,6 +127,14 @@ corners. A run that stopped gives the flow's own figures after its last
 finished step, at the WC corner. Runs were made two to four at a time, with
 two or three threads each, on a shared eight-core host with 24 GB, and
 memory decided how many could route at once. Times are in ps.
+
+A run is clean when every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at WC or BC, and the flow's
+final power-grid check (`analyze_power_grid` on VDD and VSS) passes.
+`syn/pnr_report.py` reads that check from the final report's log and prints
+each net as passed, failed with its unconnected instances, or not found. A
+net that was not found, because the final report stopped before it, counts
+as failed.
 
 | Unit | Attempt | Revision and settings | Cells (macros) | Last step finished | Setup WNS / TNS | Hold WNS / TNS | Routing | Make target |
 |---|---|---|---|---|---|---|---|---|
@@ -171,7 +181,83 @@ queue of `ptr_ref_table`, the registered `now` in the throttle and the age
 queue, and the instrument number in the position error log, and have not
 been measured again.
 
-## Known issues
+### Cells per submodule
+
+`make cells` synthesizes a unit alone at the minimum sizes twice: once
+flattened, as `make pnr` lays it out, and once with the unit's own
+submodules kept, which gives the cells of each submodule. Keeping the
+submodules stops optimization across their ports, so the kept total is the
+larger. Cells include the macros. These figures are of the RTL of commit
+7f41e4f, from `make cells CELL_UNITS="ptr_exp ptr_ord"` with one thread.
+
+| `ptr_exp` | Cells | Macros |
+|---|---|---|
+| Flattened, as laid out | 57,718 | 87 |
+| Submodules kept | 60,417 | 87 |
+| `ptr_exp` outside its submodules | 2,752 | 0 |
+| `u_position` (`ptr_exp_position`) | 42,432 | 72 |
+| `u_exposure` (`ptr_exp_exposure`) | 15,233 | 15 |
+
+| `ptr_ord` | Cells | Macros |
+|---|---|---|
+| Flattened, as laid out | 59,919 | 51 |
+| Submodules kept | 74,516 | 51 |
+| `ptr_ord` outside its submodules | 1,803 | 0 |
+| `u_keys` (`ptr_ord_keys`) | 14,171 | 32 |
+| `u_pipe` (`ptr_ord_pipe`) | 12,679 | 16 |
+| `u_faults` (`ptr_ord_faults`) | 7,904 | 0 |
+| `u_key_write` (`ptr_ord_key_write`) | 6,144 | 0 |
+| `g_record[0]` to `g_record[4]` (`ptr_ord_record`), each | 4,550 to 4,615 | 0 |
+| `u_age` (`ptr_ord_age`) | 2,524 | 1 |
+| `u_free` (`ptr_ord_free`) | 2,223 | 2 |
+| `u_host` (`ptr_ord_host`) | 1,406 | 0 |
+| `u_track` (`ptr_ord_track`) | 1,253 | 0 |
+| `u_key_errors` (`ptr_ord_key_errors`) | 984 | 0 |
+| `u_match_hash` (`ptr_ord_hash`) | 333 | 0 |
+| `u_walk` (`ptr_ord_walk`) | 252 | 0 |
+
+### Power grid
+
+The project's power grid (`syn/pdn.tcl`) is the platform's grid with M5
+strap pairs of each macro's own, 0.12 µm wide, 2.16 µm apart and starting
+0.5 µm inside the macro's edge. The platform's grid alone joins a macro's
+M4 supply pins only to the core M5 pairs, which repeat every 5.4 µm, so a
+`fakeram7_64x21` (5.5 µm wide) is usually joined through one via column
+per net. The macro straps replace the core pairs over the macro, so every
+macro gets the same joints wherever it is placed.
+
+The grid was checked by `make grid` on the floorplan of each unit below,
+before any cell placement, with the macros placed by the flow from
+`MACRO_PLACE_HALO` in `syn/config.mk`. The platform's rows were run with
+`PDN_TCL` set to the platform's `grid_strategy-M1-M2-M5-M6.tcl`. Via
+columns are the fewest on any macro, for either net.
+
+| Unit | Macros | Macro placement | Grid | Fewest via columns | `check_power_grid` VDD and VSS |
+|---|---|---|---|---|---|
+| `ptr_egress` | 6 | Halo 2 µm | Platform | 1 | Passed |
+| `ptr_egress` | 6 | Halo 2 µm | Project | 3 | Passed |
+| `ptr_ref` | 46 | Halo 10 µm | Platform | 1 | Passed |
+| `ptr_ref` | 46 | Halo 10 µm | Project | 3 | Passed |
+
+With the platform's grid, every `fakeram7_64x21` of both units and each
+`fakeregfile_64x64` of `ptr_egress` hangs on a single via column per net. The check passed at
+these placements, but it fails when the macros are moved a little.
+`syn/grid_shift.tcl` rebuilds the grid of a floorplan before its power
+grid (`2_3_floorplan_tapcell.odb`) with every macro moved right by each of
+a list of shifts, and checks it. On `ptr_egress`, a shift of 0.875 µm left
+the VSS pins of one `fakeram7_64x21` (`u_seq.g_table[0]`, column 0)
+unconnected with the platform's grid, and shifts of 0.68, 0.88, 0.885,
+0.89, 1.5, 2.7 and 4.1 µm passed. The project's grid passed at all eight.
+
+With the project's grid, every `fakeram7_64x21` has three via columns per
+net, every 8.4 µm wide macro four and every `fakeram7_2048x39` ten. On
+`ptr_ref`, pdngen drops 13 stacks of M5 to M6 vias of VDD (PDN-0195) where
+core M5 stripes end 2 µm below a row of macros. The check still passes,
+because those stripes meet other M6 stripes.
+
+`make grid` checks the flow's `2_floorplan.odb` of each unit and writes
+`grid.log` beside it. A failed check makes the target fail.
+
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC) is met by
@@ -180,19 +266,20 @@ been measured again.
   one, and `ptr_exp` and `ptr_ord` none, and none is clean. Their best
   figures are in the table of unit layouts. `ptr_egress` is routed with no
   DRC violation and no unrouted net, but misses hold at BC by 6.8 ps (its
-  run repaired hold with the older 5 ps margin) and fails the flow's
-  power-grid check. `ptr_chk`, `ptr_ctl`, `ptr_fb` and `ptr_ref` are clean
+  run repaired hold with the older 5 ps margin) and failed the flow's
+  power-grid check with the platform's grid. `ptr_chk`, `ptr_ctl`, `ptr_fb` and `ptr_ref` are clean
   after global routing and did not finish detailed routing. Detailed
   routing of a 20,000 to 30,000-cell unit took one and a half to two hours
   and 7 to 13 GB here, so no more than two could route at once.
-- Layout of `ptr_egress`: the flow's power-grid check (PSM-0069) finds the
-  VDD pins of two sequence-table macros (`fakeram7_64x21`, 5.4 µm wide)
-  unconnected. The platform's power grid joins a macro's M4 pins to M5
-  stripes at a 5.4 µm pitch, so whether a stripe lands on so narrow a
-  macro depends on where the macro is placed. The run of `ptr_ingress`,
-  with two macros of the same kind, passed the check. No fix has been
-  tried; a power grid of the project's own with denser M5 stripes over the
-  macros is the likely one.
+- Power grid: the second run of `ptr_egress` failed the flow's final
+  power-grid check (PSM-0069) with the platform's grid, which left the VDD
+  pins of two sequence-table macros (`fakeram7_64x21`) unconnected. The
+  run of `ptr_ingress`, with two macros of the same kind, passed. The
+  project's grid (see Power grid) joins every macro through its own
+  straps and passes the check on the floorplans of `ptr_egress` and
+  `ptr_ref`. No unit has been routed with it yet, and the failing
+  placement of `ptr_egress` could not be rebuilt, because that run's
+  database was not kept.
 - Layout of `ptr_ref`: its first run failed in clock tree synthesis,
   because hold repair at the data pins of the instrument-table macros ran
   out of buffers (−435 ps before repair, −236 ps after 9,536 buffers). The
