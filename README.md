@@ -229,13 +229,17 @@ macro gets the same joints wherever it is placed.
 The grid was checked by `make grid` on the floorplan of each unit below,
 before any cell placement, with the macros placed by the flow from
 `MACRO_PLACE_HALO` in `syn/config.mk`. The platform's rows were run with
-`PDN_TCL` set to the platform's `grid_strategy-M1-M2-M5-M6.tcl`. Via
+`PDN_TCL` set to the platform's `grid_strategy-M1-M2-M5-M6.tcl`, except
+the one at the 5 µm halo, which was rebuilt by `syn/grid_shift.tcl` at no
+shift. Via
 columns are the fewest on any macro, for either net.
 
 | Unit | Macros | Macro placement | Grid | Fewest via columns | `check_power_grid` VDD and VSS |
 |---|---|---|---|---|---|
 | `ptr_egress` | 6 | Halo 2 µm | Platform | 1 | Passed |
 | `ptr_egress` | 6 | Halo 2 µm | Project | 3 | Passed |
+| `ptr_egress` | 6 | Halo 5 µm (`MACRO_PLACE_HALO="5 5"`), macros on other edges and turned | Platform | Not counted | Passed |
+| `ptr_egress` | 6 | Halo 5 µm, as above | Project | 3 | Passed |
 | `ptr_ref` | 46 | Halo 10 µm | Platform | 1 | Passed |
 | `ptr_ref` | 46 | Halo 10 µm | Project | 3 | Passed |
 
