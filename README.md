@@ -227,12 +227,12 @@ per net. The macro straps replace the core pairs over the macro, so every
 macro gets the same joints wherever it is placed.
 
 The grid was checked by `make grid` on the floorplan of each unit below,
-before any cell placement, with the macros placed by the flow from
-`MACRO_PLACE_HALO` in `syn/config.mk`. The platform's rows were run with
-`PDN_TCL` set to the platform's `grid_strategy-M1-M2-M5-M6.tcl`, except
-the one at the 5 µm halo, which was rebuilt by `syn/grid_shift.tcl` at no
-shift. Via
-columns are the fewest on any macro, for either net.
+before any cell placement, with the macros placed by the flow at the halo
+of `syn/config.mk` or at the one given to `scripts/grid.sh`. The
+platform's rows were run with `PDN_TCL` set to the platform's
+`grid_strategy-M1-M2-M5-M6.tcl`, except the one at the 5 µm halo, which
+was rebuilt by `syn/grid_shift.tcl` at no shift. Via columns are the
+fewest on any macro, for either net.
 
 | Unit | Macros | Macro placement | Grid | Fewest via columns | `check_power_grid` VDD and VSS |
 |---|---|---|---|---|---|
