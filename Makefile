@@ -11,8 +11,10 @@ MARKER ?= not slow and not gls
 GLS_SIZES ?= NUM_SESSIONS 64 NUM_INSTRUMENTS 1024 NUM_ORDERS 4096
 GLS_TIMEOUT ?= 4h
 PNR_UNITS ?= ptr_chk ptr_ref ptr_exp ptr_ctl ptr_ingress ptr_fb ptr_egress ptr_ord
+CELL_UNITS ?= ptr_exp ptr_ord
+GRID_UNITS ?= $(PNR_UNITS)
 
-.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr
+.PHONY: lint elab test coverage scrub model ci synth mutants formal gls pnr grid cells
 
 # Lint the default, minimum and intermediate builds, and refuse unsupported sizes
 lint:
@@ -75,3 +77,11 @@ gls:
 # Lay out each unit at the minimum sizes and summarize the runs (outside CI, hours)
 pnr:
 	scripts/pnr.sh build/pnr $(PNR_UNITS)
+
+# Floorplan each unit and check that every macro is joined to the power grid (outside CI)
+grid:
+	scripts/grid.sh build/grid $(GRID_UNITS)
+
+# Synthesize units alone at the minimum sizes and count cells per submodule (outside CI)
+cells:
+	scripts/cells.sh build/cells $(CELL_UNITS)

@@ -26,6 +26,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Power grid with straps over every macro
+export PDN_TCL = $(PTR_ROOT)/syn/pdn.tcl
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -53,6 +56,12 @@ endif
 # count cells per unit. The front end names each module after its instance.
 ifeq ($(PTR_KEEP_UNITS),1)
 export SYNTH_KEEP_MODULES = $(foreach unit,ingress ref chk exp ord fb ctl egress,ptr_$(unit)$$ptr_top.u_$(unit))
+endif
+
+# Modules kept by name from a file, one a line. The names hold '$', so they
+# are read into a simply expanded variable, which make never expands again.
+ifneq ($(PTR_KEEP_MODULES_FILE),)
+export SYNTH_KEEP_MODULES := $(shell cat $(PTR_KEEP_MODULES_FILE))
 endif
 
 # Repair hold with 10 ps to spare, because detailed routing moves the
