@@ -246,7 +246,8 @@ Order op (``ptr_chk`` to ``ptr_exp`` and ``ptr_ord``)
 side at most ``op_credit_thr``; ``exp_position_ok`` is, for a buy, executed
 net + open buy at most ``op_position_thr``, for a sell open sell − executed
 net at most ``op_position_thr``; ``exp_full`` is no position way for a new
-key; ``exp_error`` is a poisoned exposure or position value. Cancels make no
+key; ``exp_error`` is a poisoned exposure or position value, or a key not found
+while a candidate position way's key is unreadable. Cancels make no
 exposure change and report ok.
 
 ``ptr_ord`` answers in ``c15`` with ``ord_status`` (ok, duplicate, unknown,
@@ -424,28 +425,63 @@ numbers, fills at a price other than the order's, and more than one key.
 
 The position table keeps each way of a bank in its own ``ptr_ram`` under one
 ``ptr_ram_ways``, so that a write touches only the ways that must change.
-An op writes its target way when it applies, and every other way whose read
-corrected a word or found a new uncorrectable one, with the value as read.
-Every way it leaves alone already holds what a full write-back would store.
-The merge therefore forwards single ways rather than whole sets. The key
-words and poison of every way come from the SRAM set, except the target way
-of the op at X2 when that op applies, and the target way that the op four
-cycles older has just written, which both come from that op's new way. Only
-the SRAM fields go through the wide select of the hit way, and a hit on a
-forwarded way takes that way's fields. Three copies without enables carry
-the SRAM sets from the merge to the write cycle. The new way is held from X2
-until the merge of the op four cycles younger. The init sweep writes the
-new-way path into every way with its data cleared.
+An op decodes only what it must compare and the one way it reads or
+changes. Every op reads the op's set in both banks. In the read-data cycle
+``A+1`` it decodes the key word of each of the eight candidate ways,
+compares it with the op's key and classifies it (clean, corrected,
+uncorrectable, stored poison with its key, stored marker of an unknown
+key). It then picks its data way: the way whose SRAM key matches, or for a
+scrub op the way that the walk names. Only that way's six data words go on,
+still encoded, to ``A+2``, where six decoders correct them. A free way that
+an op allocates is never decoded, because the op writes it whole.
 
-A corrected way is written in the op's own write cycle, at the address of
-its own set, so it never meets another op's update. It is skipped when
-one of the two ops ahead has written that way since the read, because the
-SRAM then holds the newer value. The checker asserts that every corrected
-way written matches the value that the last op left
-(``position_clean_write_current``). A bit flip that lands between an op's
-read and its write on the same set stays in the SRAM unless that op writes
-the way, and the next read of the set corrects and counts it. The Murphi
-model forwards whole entries, so it does not cover this scheme.
+In ``A+2`` the op merges the two ops ahead of it, issued two cycles earlier
+(now at X2) and four cycles earlier (just written). Each carries a
+forwarding record: its sets, its chosen way, whether it writes that way,
+the new way (key, valid bit, poison and fields) and the ways it marks as
+unknown. A way that one of them writes takes its match, occupancy, poison
+and fields from that op's new way, the younger op first, and every other
+way keeps what the op's own read found. The hit way is the merged match.
+With no hit, the op allocates the first free way of the less loaded bank,
+bank 0 on a tie. A key word that is uncorrectable, or stored as the
+unknown-key marker, may hold any key. When such a way is among the eight
+and the key is not found, the op fails closed: an order gets ``exp_error``,
+an increase counts as finding no position way, a host write is refused and
+a host read or snapshot answers status 4. Nothing is allocated.
+
+At X2 an op names one chosen way: the hit, the allocated way or the scrub
+way. It writes that way when it applies, or when its own read of it (not
+forwarded) corrected a word or found a new uncorrectable one, and then with
+the value as read. It writes every candidate way whose key word it found
+newly uncorrectable, and that it read from SRAM, with the unknown-key
+marker: the key word holds the valid bit and bit 30 with every check bit
+inverted, and the data words are zero. One set of seven encoders makes the
+chosen way's code words in the write cycle, and the marker is a constant.
+The new way is held from X2 until the merge of the op four cycles younger,
+so no copy of the sets is carried. The init sweep writes the new-way path,
+cleared, into every way.
+
+An op counts the corrected words it uses that it read from SRAM: the key
+words of the ways that no op ahead writes, and the data words of its data
+way when that way is its chosen way and no op ahead writes it. A corrected
+key word of a way the op does not write stays in the SRAM and is counted
+again by the next op that reads it, until the op's scrubber or a write of
+its way rewrites it. It reports one event: an unowned uncorrectable word
+(a key word, or a data word of a free way) first, with the global bit,
+then a data word of its chosen way, then the corrected count. A marker or
+a poisoned way written by an op ahead is taken from the forwarding record
+and never reported again.
+
+A scrub op reads one way: the walk steps through the four ways of bank 0
+and then of bank 1 at each set, so a pass takes eight ops per set (16,384
+ops at the default sizes, 262,144 cycles at one op every 16). It uses only
+that way's seven words, corrects and writes back a single-bit error in any
+of them, writes a poisoned valid way as stored poison with its key and a
+free way with an uncorrectable data word clean, and ignores the other seven
+key words. The checker asserts that no way other than the chosen way is
+written with op data (``position_write_chosen_only``), and that a way
+written as read holds the value that the last op left
+(``position_clean_write_current``).
 
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
@@ -677,7 +713,8 @@ default sizes stays far inside 2^20 cycles under full traffic.
    * - Inbound, feedback, exchange and client sequence; throttle
      - One entry every 64 cycles or less
    * - Exposure, position
-     - One op per table every 16 cycles, in spare op slots
+     - One op per table every 16 cycles, in spare op slots; a position
+       scrub op reads one way
    * - Order data and key buckets
      - The walker, in spare op slots
    * - Free-slot list, age queue
