@@ -274,3 +274,72 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        readable; otherwise it stays lost until reset.
      - ``slot_freed_once`` assertion of the ord checker in every ord unit
        and top-level test; the case itself is not forced by a test
+   * - An order on K finds K and marks a way whose key word has just become
+       uncorrectable. A new order on K2, issued two cycles later, reads the
+       same bad word and is only told not to report it, so it allocates K2
+       afresh at zero and passes a position check that the lost +900
+       should fail. A bad word whose raw valid bit reads 0 is even taken
+       as free and overwritten.
+     - High
+     - A way in the marker mask of the op two or four cycles ahead takes
+       the marker state in the merge. It is occupied, never hits, and is
+       never dirty, counted or reported, and an op whose key is not found
+       beside it fails closed.
+     - ``exp_position_single_beside_double`` (an absent key two cycles
+       behind is rejected with ``exp_error``); ``position_forwarding`` and
+       ``position_write_chosen_only`` assertions
+   * - An op reads two uncorrectable position words, two bad key words or
+       a bad key word and a bad data word of the hit way. It logs one, but
+       marks or poisons both, so the second is never logged.
+     - Medium
+     - An op logs one uncorrectable word, a data word of its data way
+       first, and writes the marker only into the key word it logs. A
+       second bad key word is left alone, fails ops closed, and is logged
+       by the next op or scrub that reads it.
+     - ``exp_position_single_beside_double`` (two logs for two words from
+       two ops)
+   * - A key word turns uncorrectable and the way becomes a marker. Only a
+       reset removes it, so after the host's snapshot restore every order
+       on that key, and on any absent key of the same sets, is rejected
+       with table error.
+     - Medium
+     - A host write of a key that is not found takes an unknown-key way
+       among its candidates before a free way, and clears the marker. The
+       specification tells the host to rewrite every position of that set
+       that it knows of before it clears the global scope.
+     - ``exp_poison_unowned`` (the host write takes the marker way, and a
+       later order on the key is checked against the written value)
+   * - The marker key word has the valid bit set and zero account and
+       instrument, so a fill on account 0, instrument 0 can hit it, and a
+       scrub that finds a bad data word in it blames account 0.
+     - Medium
+     - A marker never hits and names no owner. A bad data word in a marker
+       is logged with the global bit, and the scrubber writes the marker
+       back clean.
+     - ``exp_poison_unowned`` (account 0, instrument 0 on the marked set is
+       not found and fails closed)
+   * - One more bit flip in a stored-poison key word reads as a new
+       uncorrectable key word, so the poisoned key is lost and a marker is
+       logged again.
+     - Medium
+     - No fix. Those syndromes also come from double-bit errors in clean
+       words, so reading them as poison would be unsafe. The outcome is
+       fail closed, and the specification now states it.
+     - Not forced by a test
+   * - The plan counted the key words of all eight ways for a scrub op in
+       one place and only its own way's in another.
+     - Medium
+     - A scrub op uses and counts only the seven words of its way. A word
+       that an op ahead writes or marks is not counted by the op behind,
+       even when its own read corrected it.
+     - ``exp_single_errors`` (expected counts from the unit model)
+   * - The plan's flop count for the new pipeline covered one stage.
+     - Low
+     - Counted again across every stage (about 1,250 flops, against about
+       8,700 before). The cell count is measured after the change.
+     - Yosys count of ``ptr_exp`` at the minimum sizes
+   * - The scrub pass was said to fit 2^20 cycles even at one op every 64
+       cycles, which gives exactly 2^20.
+     - Low
+     - One op every 16 cycles gives 262,144 cycles, a quarter of 2^20.
+     - ``exp_scrub_pass``; ``scrub_period[max]``

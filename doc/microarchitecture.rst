@@ -425,61 +425,77 @@ numbers, fills at a price other than the order's, and more than one key.
 
 The position table keeps each way of a bank in its own ``ptr_ram`` under one
 ``ptr_ram_ways``, so that a write touches only the ways that must change.
-An op decodes only what it must compare and the one way it reads or
-changes. Every op reads the op's set in both banks. In the read-data cycle
-``A+1`` it decodes the key word of each of the eight candidate ways,
-compares it with the op's key and classifies it (clean, corrected,
-uncorrectable, stored poison with its key, stored marker of an unknown
-key). It then picks its data way: the way whose SRAM key matches, or for a
-scrub op the way that the walk names. Only that way's six data words go on,
-still encoded, to ``A+2``, where six decoders correct them. A free way that
-an op allocates is never decoded, because the op writes it whole.
+An op decodes the key word of each of its eight candidate ways and the data
+words of one way only. In the read-data cycle ``A+1`` it decodes the eight
+key words, compares each with its own key and sorts it as clean,
+corrected, newly uncorrectable, stored poison with a readable key, or the
+unknown-key marker. It then picks its data way, which is the way whose SRAM
+key matches (or, for a scrub op, the way the walk names), and passes that
+way's six data words on still encoded. Six decoders correct them in
+``A+2``. A free way that an op allocates is never decoded, because the op
+writes it whole.
 
-In ``A+2`` the op merges the two ops ahead of it, issued two cycles earlier
-(now at X2) and four cycles earlier (just written). Each carries a
-forwarding record: its sets, its chosen way, whether it writes that way,
-the new way (key, valid bit, poison and fields) and the ways it marks as
-unknown. A way that one of them writes takes its match, occupancy, poison
-and fields from that op's new way, the younger op first, and every other
-way keeps what the op's own read found. The hit way is the merged match.
-With no hit, the op allocates the first free way of the less loaded bank,
-bank 0 on a tie. A key word that is uncorrectable, or stored as the
-unknown-key marker, may hold any key. When such a way is among the eight
-and the key is not found, the op fails closed: an order gets ``exp_error``,
-an increase counts as finding no position way, a host write is refused and
-a host read or snapshot answers status 4. Nothing is allocated.
+The unknown-key marker is stored poison whose key word holds only the valid
+bit and bit 30, with zero data words. It stands for a key that can no
+longer be read. A marker or a newly uncorrectable key word is occupied,
+never hits and names no owner. When such a way is among the eight and the
+op's key is not found elsewhere, the op fails closed and allocates nothing.
+An order then gets ``exp_error``, an increase is treated as finding no
+position way, a host read or snapshot answers status 4 and a release
+changes nothing. A host write is the exception, because it takes the first
+such way (bank 0 first, then the lowest way) and so clears the marker.
 
-At X2 an op names one chosen way: the hit, the allocated way or the scrub
-way. It writes that way when it applies, or when its own read of it (not
-forwarded) corrected a word or found a new uncorrectable one, and then with
-the value as read. It writes every candidate way whose key word it found
-newly uncorrectable, and that it read from SRAM, with the unknown-key
-marker: the key word holds the valid bit and bit 30 with every check bit
-inverted, and the data words are zero. One set of seven encoders makes the
-chosen way's code words in the write cycle, and the marker is a constant.
-The new way is held from X2 until the merge of the op four cycles younger,
-so no copy of the sets is carried. The init sweep writes the new-way path,
-cleared, into every way.
+In ``A+2`` the op also merges the ops issued two cycles earlier (at X2) and
+four cycles earlier (just written). Each keeps a forwarding record from X2
+until that merge. The record holds the op's sets, its chosen way and
+whether it writes it, the new way (key, valid bit, poison and fields) and
+the one way it marks. A way that one of them writes takes its match,
+occupancy, poison and fields from the record, the younger op first. A way
+that one of them marks takes the marker state. Neither kind is counted,
+reported or written back by the younger op. Every other way keeps what the
+op's own read found. With no hit, the op allocates the first free way of
+the less loaded bank, bank 0 on a tie.
 
-An op counts the corrected words it uses that it read from SRAM: the key
-words of the ways that no op ahead writes, and the data words of its data
-way when that way is its chosen way and no op ahead writes it. A corrected
-key word of a way the op does not write stays in the SRAM and is counted
-again by the next op that reads it, until the op's scrubber or a write of
-its way rewrites it. It reports one event: an unowned uncorrectable word
-(a key word, or a data word of a free way) first, with the global bit,
-then a data word of its chosen way, then the corrected count. A marker or
-a poisoned way written by an op ahead is taken from the forwarding record
-and never reported again.
+At X2 the op names its chosen way, which is the hit, the allocated way or
+the scrub way. It writes that way when it applies, or when its own read of
+that way corrected a word or found an uncorrectable data word, and then
+with the value as read. It writes the marker into at most one way, the
+newly uncorrectable key word that it reports. One set of seven encoders
+makes the chosen way's code words in the write cycle, and the marker is a
+constant. No copy of the sets is carried, because the new way is held from
+X2 until the merge of the op four cycles younger. The init sweep writes the
+new-way path, cleared, into every way.
 
-A scrub op reads one way: the walk steps through the four ways of bank 0
-and then of bank 1 at each set, so a pass takes eight ops per set (16,384
-ops at the default sizes, 262,144 cycles at one op every 16). It uses only
-that way's seven words, corrects and writes back a single-bit error in any
-of them, writes a poisoned valid way as stored poison with its key and a
-free way with an uncorrectable data word clean, and ignores the other seven
-key words. The checker asserts that no way other than the chosen way is
-written with op data (``position_write_chosen_only``), and that a way
+An op counts the corrected words that it reads from SRAM and uses. These
+are the key words of the ways that no op ahead writes or marks, and the
+data words of its data way when no op ahead writes it. A corrected key word
+of a way the op does not write stays in the SRAM and is counted again by
+the next op, until the scrubber or a write of its way rewrites it. An op
+reports one uncorrectable word at most. An uncorrectable data word of its
+data way comes first, with the way's owner, or with the global bit when the
+way is free or a marker. A newly uncorrectable key word comes next, with
+the global bit and its place, and is written as the marker. Any other
+uncorrectable key word is left as it is and still fails ops closed, and the
+next op that reads it reports it.
+
+A scrub op reads one way, and the walk steps through the four ways of bank
+0 and then of bank 1 at each set. A pass takes 16,384 ops at the default
+sizes, which is 262,144 cycles at one op every 16 cycles, a quarter of
+2^20. The scrub op uses that way's seven words and ignores the other seven
+key words. It corrects and writes back a single-bit error, writes a valid
+way with an uncorrectable data word as stored poison, writes a free way or
+a marker with an uncorrectable data word clean (the marker stays a marker),
+and writes a newly uncorrectable key word as the marker.
+
+A single-bit error on top of stored poison gives a syndrome of weight 4
+or 6, which the decoder can't tell from a double-bit error in a clean word.
+Such a key word is treated as newly uncorrectable, so a poisoned way loses
+its key and becomes a marker, and a marker is reported again.
+
+The checker follows the ways of the first sets in a shadow model. It
+asserts that the merged view of every op matches the model
+(``position_forwarding``), that no way other than the chosen way and the
+marked way is written (``position_write_chosen_only``), and that a way
 written as read holds the value that the last op left
 (``position_clean_write_current``).
 
