@@ -64,13 +64,24 @@ module ptr_exp_position #(
   localparam FIELDS = 3;
   localparam FIELDS_W = FIELDS * FIELD_W;
   localparam WAY_W = KEY_W + FIELDS_W + 1;
-  localparam BANK_W = WAYS * WAY_W;
   localparam POISON_BIT = WAY_W - 1;
 
   // Key word: account in 15:0, instrument in 29:16, valid in 31
   localparam KEY_INSTR_W = 14;
   localparam KEY_MATCH_W = `PTR_ACCOUNT_W + KEY_INSTR_W;
   localparam KEY_VALID_BIT = 31;
+  localparam KEY_UNKNOWN_BIT = 30;
+
+  // Data words of one way, still encoded
+  localparam DATA_WORDS = WAY_WORDS - 1;
+  localparam DATA_CODE_W = DATA_WORDS * `PTR_CODE_W;
+
+  // Scrub walk: the four ways of bank 0, then of bank 1, at each set
+  localparam STEP_W = 3;
+
+  // An unknown-key marker holds the valid and unknown bits, with stored
+  // poison and zero data words, so it is occupied and never hits.
+  localparam [KEY_W-1:0] MARKER_KEY = 32'hC000_0000;
 
   // Field selects: net, open buy, open sell
   localparam FIELD_SEL_W = 2;
@@ -164,6 +175,18 @@ module ptr_exp_position #(
     end
   endfunction
 
+  // Count the set bits of a way mask
+  function [3:0] count_ways;
+    input [7:0] mask;
+    integer index;
+    begin
+      count_ways = 4'd0;
+      for (index = 0; index < 8; index = index + 1) begin
+        count_ways = count_ways + {3'd0, mask[index]};
+      end
+    end
+  endfunction
+
   // Pipeline stage valids, one per cycle after issue
   reg s1_valid_reg;
   reg s2_valid_reg;
@@ -185,14 +208,18 @@ module ptr_exp_position #(
   reg [FIELD_W-1:0] re_amount_reg;
   reg [FIELD_W-1:0] re_thr_reg;
   reg [BANKS*SET_W-1:0] re_set_reg;
+  reg [STEP_W-1:0] re_step_reg;
 
-  // Decoded SRAM sets of both banks
-  reg [BANKS*BANK_W-1:0] d_ways_reg;
-  reg [ALL_WAYS-1:0] d_dirty_reg;
-  reg [ALL_WAYS-1:0] d_single_reg;
-  reg [ALL_WAYS*WAY_WORDS-1:0] d_single_words_reg;
-  reg [ALL_WAYS-1:0] d_double_reg;
-  reg [ALL_WAYS-1:0] d_unowned_reg;
+  // Key words as read, one bit per way, and the data way still encoded
+  reg [ALL_WAYS-1:0] d_match_reg;
+  reg [ALL_WAYS-1:0] d_occupied_reg;
+  reg [ALL_WAYS-1:0] d_unknown_reg;
+  reg [ALL_WAYS-1:0] d_bad_reg;
+  reg [ALL_WAYS-1:0] d_key_single_reg;
+  reg [ALL_WAYS-1:0] d_select_reg;
+  reg d_select_marked_reg;
+  reg [KEY_W-1:0] d_key_reg;
+  reg [DATA_CODE_W-1:0] d_code_reg;
   reg [BANKS-1:0] forward_x2_reg;
   reg [BANKS-1:0] forward_write_reg;
 
@@ -208,10 +235,14 @@ module ptr_exp_position #(
   reg [ACC_W-1:0] x_delta_reg;
   reg [FIELD_W-1:0] x_thr_reg;
   reg [BANKS*SET_W-1:0] x_set_reg;
-  reg [ALL_WAYS-1:0] x_clean_reg;
   reg [ALL_WAYS-1:0] x_target_way_reg;
+  reg [ALL_WAYS-1:0] x_mark_reg;
   reg x_found_reg;
   reg x_full_reg;
+  reg x_room_reg;
+  reg x_blocked_reg;
+  reg x_dirty_reg;
+  reg [KEY_W-1:0] x_key_reg;
   reg [FIELDS_W-1:0] x_target_reg;
   reg x_target_poison_reg;
 
@@ -221,16 +252,11 @@ module ptr_exp_position #(
   reg n_restore_ok_reg;
   reg n_tracked_reg;
 
-  // SRAM sets carried to the write cycle
-  reg [BANKS*BANK_W-1:0] x_ways_reg;
-  reg [BANKS*BANK_W-1:0] n_ways_reg;
-  reg [BANKS*BANK_W-1:0] w_ways_reg;
-
-  // Write-back ways
+  // Write-back way, held as the forwarding record of the op
   reg [BANKS*SET_W-1:0] w_set_reg;
   reg [WAY_W-1:0] w_new_reg;
   reg [ALL_WAYS-1:0] w_apply_reg;
-  reg [ALL_WAYS-1:0] w_clean_reg;
+  reg [ALL_WAYS-1:0] w_mark_reg;
 
   // Snapshot tracker
   reg tracker_active_reg;
@@ -242,6 +268,7 @@ module ptr_exp_position #(
   reg init_done_reg;
   reg [SET_W-1:0] init_index_reg;
   reg [SET_W-1:0] scrub_index_reg;
+  reg [STEP_W-1:0] scrub_step_reg;
   reg host_rsp_valid_reg;
   reg [`PTR_HST_W-1:0] host_rsp_status_reg;
   reg [FIELDS_W-1:0] host_rsp_data_reg;
@@ -255,26 +282,42 @@ module ptr_exp_position #(
   wire [ALL_WAYS-1:0] ram_we;
   wire [BANKS*RAM_W-1:0] ram_rdata;
   wire [BANKS*RAM_W-1:0] ram_wdata;
-  wire [ALL_WAYS-1:0] write_new;
-  wire [WAY_W-1:0] write_new_way;
+  wire [WAY_WORDS*`PTR_CODE_W-1:0] write_code;
+  wire [`PTR_CODE_W-1:0] marker_code;
+  wire [WAY_W-1:0] write_way;
 
-  wire [BANKS*BANK_W-1:0] read_ways;
-  wire [ALL_WAYS-1:0] read_single;
-  wire [ALL_WAYS*WAY_WORDS-1:0] read_single_words;
-  wire [ALL_WAYS-1:0] read_double;
-  wire [ALL_WAYS-1:0] read_key_bad;
-  wire [ALL_WAYS-1:0] read_unowned;
-
-  wire [ALL_WAYS-1:0] forward_new;
-  wire [ALL_WAYS-1:0] forward_written;
-  wire [ALL_WAYS*KEY_W-1:0] merged_keys;
-  wire [ALL_WAYS-1:0] merged_poison;
-  wire [BANKS-1:0] merged_from_sram;
-  wire [BANKS-1:0] write_match;
   wire [KEY_MATCH_W-1:0] lookup_key;
+  wire [ALL_WAYS*KEY_W-1:0] read_keys;
+  wire [ALL_WAYS-1:0] read_match;
+  wire [ALL_WAYS-1:0] read_occupied;
+  wire [ALL_WAYS-1:0] read_unknown;
+  wire [ALL_WAYS-1:0] read_bad;
+  wire [ALL_WAYS-1:0] read_marked;
+  wire [ALL_WAYS-1:0] read_key_single;
+  wire [ALL_WAYS-1:0] read_select;
+
+  wire [FIELDS_W-1:0] data_fields;
+  wire [DATA_WORDS-1:0] data_single;
+  wire [DATA_WORDS-1:0] data_double;
+
+  wire [ALL_WAYS-1:0] x2_bank_ways;
+  wire [ALL_WAYS-1:0] write_bank_ways;
+  wire [ALL_WAYS-1:0] forward_new;
+  wire [ALL_WAYS-1:0] forward_new_mark;
+  wire [ALL_WAYS-1:0] forward_written;
+  wire [ALL_WAYS-1:0] forward_written_mark;
+  wire [ALL_WAYS-1:0] forwarded;
+  wire [ALL_WAYS-1:0] forward_marked;
+  wire [ALL_WAYS-1:0] from_sram;
+  wire new_match;
+  wire new_occupied;
+  wire held_match;
+  wire held_occupied;
   wire [ALL_WAYS-1:0] way_hit;
   wire [ALL_WAYS-1:0] way_occupied;
+  wire [ALL_WAYS-1:0] way_unknown;
   wire [ALL_WAYS-1:0] hit_first;
+  wire [ALL_WAYS-1:0] unknown_first;
   wire [2:0] load_low;
   wire [2:0] load_high;
   wire [WAYS-1:0] free_low;
@@ -282,14 +325,31 @@ module ptr_exp_position #(
   wire [ALL_WAYS-1:0] alloc_way;
   wire lookup_found;
   wire lookup_full;
+  wire lookup_blocked;
+  wire lookup_room;
+  wire merged_host_write;
+  wire take_unknown;
+  wire [ALL_WAYS-1:0] target_way;
+  wire data_used;
+  wire select_bad;
+  wire select_owned;
   wire [FIELDS_W-1:0] lookup_target;
   wire lookup_target_poison;
+  wire lookup_dirty;
   wire merged_reserve;
   wire merged_negative;
   wire [ACC_W-1:0] merged_delta;
-  wire [ALL_WAYS-1:0] report_double;
-  wire [ALL_WAYS-1:0] report_single;
-  wire [ALL_WAYS-1:0] report_way;
+
+  wire data_report;
+  wire [ALL_WAYS-1:0] bad_ways;
+  wire [ALL_WAYS-1:0] bad_first;
+  wire [ALL_WAYS-1:0] single_ways;
+  wire [ALL_WAYS-1:0] single_first;
+  wire [ALL_WAYS-1:0] mark_way;
+  wire data_single_used;
+  wire data_single_counted;
+  wire [3:0] single_keys;
+  wire [3:0] single_data;
 
   wire x_host_write;
   wire x_host_restore;
@@ -307,6 +367,7 @@ module ptr_exp_position #(
 
   wire slot_ok;
   wire apply;
+  wire write_target;
   wire new_poison;
   wire new_keep;
   wire [WAY_W-1:0] new_way;
@@ -345,12 +406,9 @@ module ptr_exp_position #(
     end
   endgenerate
 
-  // Read every way in issue cycles, write back the changed ways in write cycles
-  // A way is written when its op changed it, or when its read corrected or
-  // poisoned a word and no later write has replaced it. Every other way
-  // already holds exactly what a full write-back would store.
+  // Read every way in issue cycles, write the chosen and marked ways in write cycles
   assign ram_read = !init_done_reg || issue_valid;
-  assign ram_we = {ALL_WAYS{!init_done_reg}} | ({ALL_WAYS{s5_valid_reg}} & (w_apply_reg | w_clean_reg));
+  assign ram_we = {ALL_WAYS{!init_done_reg}} | ({ALL_WAYS{s5_valid_reg}} & (w_apply_reg | w_mark_reg));
   assign ram_en = {ALL_WAYS{ram_read}} | ram_we;
 
   generate
@@ -375,73 +433,85 @@ module ptr_exp_position #(
     end
   endgenerate
 
-  // Pick the new way or the carried SRAM way for each write
-  // The sweep writes the new way into every way with its data cleared, and
-  // zero data encodes as the zero code word.
-  assign write_new = {ALL_WAYS{!init_done_reg}} | w_apply_reg;
-  assign write_new_way = init_done_reg ? w_new_reg : {WAY_W{1'b0}};
+  // Encode the written way once
+  // The sweep clears the way, and zero data encodes as the zero code word.
+  assign write_way = init_done_reg ? w_new_reg : {WAY_W{1'b0}};
 
-  // Encode and decode every way
+  generate
+    for (word = 0; word < WAY_WORDS; word = word + 1) begin : g_encode
+      wire [`PTR_CODE_W-1:0] code;
+      wire [CHECK_W-1:0] mark;
+
+      ptr_secded_enc u_enc (
+          .data(write_way[word*`PTR_WORD_W+:`PTR_WORD_W]),
+          .code(code)
+      );
+
+      if (word == 0) begin : g_mark
+        assign mark = write_way[POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
+      end else begin : g_plain
+        assign mark = {CHECK_W{1'b0}};
+      end
+
+      assign write_code[word*`PTR_CODE_W+:`PTR_CODE_W] = {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]};
+    end
+  endgenerate
+
+  // Build the marker key word
+  ptr_secded_enc u_marker_enc (
+      .data(MARKER_KEY),
+      .code(marker_code)
+  );
+
+  // Look up the key in every key word as read
+  assign lookup_key = {
+    {(KEY_INSTR_W - INSTR_W) {1'b0}},
+    re_instrument_reg,
+    {(`PTR_ACCOUNT_W - SESSION_W) {1'b0}},
+    re_account_reg
+  };
+
   generate
     for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_way
       localparam RAM_BASE = way * WAY_WORDS * `PTR_CODE_W;
-      localparam WAY_BASE = way * WAY_W;
+      localparam [STEP_W-1:0] STEP = way;
 
-      wire [WAY_W-1:0] write_way;
-      wire [WAY_WORDS-1:0] single_error;
-      wire [WAY_WORDS-1:0] double_error;
-      wire key_marked;
+      wire [KEY_W-1:0] key;
+      wire key_single;
+      wire key_double;
 
       // Only the check bits of the recoded key word are used.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [`PTR_CODE_W-1:0] key_recode;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign write_way = write_new[way] ? write_new_way : w_ways_reg[WAY_BASE+:WAY_W];
+      // Write the chosen way, the marker or the sweep
+      assign ram_wdata[RAM_BASE+:WAY_WORDS*`PTR_CODE_W] = (init_done_reg && w_mark_reg[way]) ?
+          {{DATA_CODE_W{1'b0}}, marker_code[`PTR_CODE_W-1:`PTR_WORD_W] ^ POISON_SYNDROME, marker_code[`PTR_WORD_W-1:0]} :
+          write_code;
 
-      for (word = 0; word < WAY_WORDS; word = word + 1) begin : g_word
-        wire [`PTR_CODE_W-1:0] code;
-        wire [CHECK_W-1:0] mark;
-
-        ptr_secded_enc u_enc (
-            .data(write_way[word*`PTR_WORD_W+:`PTR_WORD_W]),
-            .code(code)
-        );
-
-        if (word == 0) begin : g_mark
-          assign mark = write_way[POISON_BIT] ? POISON_SYNDROME : {CHECK_W{1'b0}};
-        end else begin : g_plain
-          assign mark = {CHECK_W{1'b0}};
-        end
-
-        assign ram_wdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W] =
-            {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]};
-
-        ptr_secded_dec u_dec (
-            .code(ram_rdata[RAM_BASE+word*`PTR_CODE_W+:`PTR_CODE_W]),
-            .data(read_ways[WAY_BASE+word*`PTR_WORD_W+:`PTR_WORD_W]),
-            .single_error(single_error[word]),
-            .double_error(double_error[word])
-        );
-      end
+      ptr_secded_dec u_key_dec (
+          .code(ram_rdata[RAM_BASE+:`PTR_CODE_W]),
+          .data(key),
+          .single_error(key_single),
+          .double_error(key_double)
+      );
 
       ptr_secded_enc u_key_recode (
           .data(ram_rdata[RAM_BASE+:`PTR_WORD_W]),
           .code(key_recode)
       );
 
-      assign key_marked = (key_recode[`PTR_CODE_W-1:`PTR_WORD_W] ^
-                           ram_rdata[RAM_BASE+`PTR_WORD_W+:CHECK_W]) == POISON_SYNDROME;
-      assign read_key_bad[way] = double_error[0] && !key_marked;
-      assign read_double[way] = read_key_bad[way] || (|double_error[WAY_WORDS-1:1]);
-      assign read_single[way] = |single_error;
-      assign read_single_words[way*WAY_WORDS+:WAY_WORDS] = single_error;
-      assign read_unowned[way] = read_key_bad[way] || !read_ways[WAY_BASE+KEY_VALID_BIT];
-
-      // A free way with a clean key word is written back clean, so an error
-      // in its data words never takes a way out of use.
-      assign read_ways[WAY_BASE+POISON_BIT] = key_marked || read_key_bad[way] ||
-          ((|double_error[WAY_WORDS-1:1]) && read_ways[WAY_BASE+KEY_VALID_BIT]);
+      assign read_keys[way*KEY_W+:KEY_W] = key;
+      assign read_marked[way] = (key_recode[`PTR_CODE_W-1:`PTR_WORD_W] ^
+                                 ram_rdata[RAM_BASE+`PTR_WORD_W+:CHECK_W]) == POISON_SYNDROME;
+      assign read_bad[way] = key_double && !read_marked[way];
+      assign read_unknown[way] = read_bad[way] || (read_marked[way] && key[KEY_UNKNOWN_BIT]);
+      assign read_occupied[way] = key[KEY_VALID_BIT] || read_marked[way] || read_bad[way];
+      assign read_key_single[way] = key_single;
+      assign read_match[way] = re_keyed_reg && !read_unknown[way] && key[KEY_VALID_BIT] &&
+          (key[KEY_MATCH_W-1:0] == lookup_key);
+      assign read_select[way] = re_keyed_reg ? read_match[way] : (re_step_reg == STEP);
     end
   endgenerate
 
@@ -478,6 +548,7 @@ module ptr_exp_position #(
       re_amount_reg <= issue_amount;
       re_thr_reg <= issue_position_thr;
       re_set_reg <= issue_set;
+      re_step_reg <= scrub_step_reg;
     end
   end
 
@@ -486,107 +557,154 @@ module ptr_exp_position #(
   // through reset and the init sweep, whatever the stage 5 valid holds.
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_forward
-      assign write_match[bank] = s1_valid_reg && s5_valid_reg &&
-          (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
-
       always @(posedge clk) begin
         if (s1_valid_reg) begin
           forward_x2_reg[bank] <= s3_valid_reg &&
               (x_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
-          forward_write_reg[bank] <= write_match[bank];
+          forward_write_reg[bank] <= s5_valid_reg &&
+              (w_set_reg[bank*SET_W+:SET_W] == re_set_reg[bank*SET_W+:SET_W]);
         end
       end
-
-      assign merged_from_sram[bank] = !forward_x2_reg[bank] && !forward_write_reg[bank];
     end
   endgenerate
 
-  // Register the decoded sets and their flags in every cycle
-  // Only the merge reads the decoded sets, and the copies behind them carry
-  // the SRAM sets to the write cycle.
-  always @(posedge clk) begin
-    d_ways_reg <= read_ways;
-    d_dirty_reg <= read_single | read_double;
-    d_single_reg <= read_single;
-    d_single_words_reg <= read_single_words;
-    d_double_reg <= read_double;
-    d_unowned_reg <= read_unowned;
+  // Select the data way as read
+  reg [DATA_CODE_W-1:0] select_code;
+  reg [KEY_W-1:0] select_key;
+  reg select_marked;
+  integer select_index;
+
+  always @(*) begin
+    select_code = {DATA_CODE_W{1'b0}};
+    select_key = {KEY_W{1'b0}};
+    select_marked = 1'b0;
+    for (select_index = 0; select_index < ALL_WAYS; select_index = select_index + 1) begin
+      if (read_select[select_index]) begin
+        select_code = select_code | ram_rdata[select_index*WAY_WORDS*`PTR_CODE_W+`PTR_CODE_W+:DATA_CODE_W];
+        select_key = select_key | read_keys[select_index*KEY_W+:KEY_W];
+        select_marked = select_marked | read_marked[select_index];
+      end
+    end
   end
 
-  // Find the ways that older ops have written since the read
-  // Only an applied op changes its target way, and every other way of its
-  // set reads back as it wrote it. The op at X2 writes after this op's read,
-  // and the op four cycles older has just written. Its new way is still held
-  // in the write-back register.
-  assign forward_new = {{WAYS{forward_x2_reg[1]}}, {WAYS{forward_x2_reg[0]}}} & x_target_way_reg &
-      {ALL_WAYS{apply}};
-  assign forward_written = {{WAYS{forward_write_reg[1]}}, {WAYS{forward_write_reg[0]}}} & w_apply_reg;
+  // Register the key results and the data way in every cycle
+  // Only the merge reads them.
+  always @(posedge clk) begin
+    d_code_reg <= select_code;
+    d_key_reg <= select_key;
+    d_select_marked_reg <= select_marked;
+    d_match_reg <= read_match;
+    d_occupied_reg <= read_occupied;
+    d_unknown_reg <= read_unknown;
+    d_bad_reg <= read_bad;
+    d_key_single_reg <= read_key_single;
+    d_select_reg <= read_select;
+  end
 
-  // Merge the key words and poison of every way
+  // Decode the data way
   generate
-    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
-      localparam WAY_BASE = way * WAY_W;
-
-      assign merged_keys[way*KEY_W+:KEY_W] = forward_new[way] ? new_way[KEY_W-1:0] :
-          (forward_written[way] ? w_new_reg[KEY_W-1:0] : d_ways_reg[WAY_BASE+:KEY_W]);
-      assign merged_poison[way] = forward_new[way] ? new_way[POISON_BIT] :
-          (forward_written[way] ? w_new_reg[POISON_BIT] : d_ways_reg[WAY_BASE+POISON_BIT]);
+    for (word = 0; word < DATA_WORDS; word = word + 1) begin : g_data
+      ptr_secded_dec u_dec (
+          .code(d_code_reg[word*`PTR_CODE_W+:`PTR_CODE_W]),
+          .data(data_fields[word*`PTR_WORD_W+:`PTR_WORD_W]),
+          .single_error(data_single[word]),
+          .double_error(data_double[word])
+      );
     end
   endgenerate
 
-  // Look the key up in the merged sets
-  assign lookup_key = {
-    {(KEY_INSTR_W - INSTR_W) {1'b0}},
-    re_instrument_reg,
-    {(`PTR_ACCOUNT_W - SESSION_W) {1'b0}},
-    re_account_reg
-  };
+  // Find the ways that the two ops ahead write or mark after the read
+  // The op at X2 writes after this op's read, and the op four cycles older
+  // has just written. Its record is still held in the write-back register.
+  assign x2_bank_ways = {{WAYS{forward_x2_reg[1]}}, {WAYS{forward_x2_reg[0]}}};
+  assign write_bank_ways = {{WAYS{forward_write_reg[1]}}, {WAYS{forward_write_reg[0]}}};
+  assign forward_new = x2_bank_ways & x_target_way_reg & {ALL_WAYS{write_target}};
+  assign forward_new_mark = x2_bank_ways & x_mark_reg & ~forward_new;
+  assign forward_written = write_bank_ways & w_apply_reg & ~(forward_new | forward_new_mark);
+  assign forward_written_mark = write_bank_ways & w_mark_reg & ~(forward_new | forward_new_mark);
+  assign forwarded = forward_new | forward_written;
+  assign forward_marked = forward_new_mark | forward_written_mark;
+  assign from_sram = ~(forwarded | forward_marked);
 
+  // Match the forwarded ways
+  assign new_match = new_way[KEY_VALID_BIT] && !new_way[KEY_UNKNOWN_BIT] &&
+      (new_way[KEY_MATCH_W-1:0] == lookup_key);
+  assign new_occupied = new_way[KEY_VALID_BIT] || new_way[POISON_BIT];
+  assign held_match = w_new_reg[KEY_VALID_BIT] && !w_new_reg[KEY_UNKNOWN_BIT] &&
+      (w_new_reg[KEY_MATCH_W-1:0] == lookup_key);
+  assign held_occupied = w_new_reg[KEY_VALID_BIT] || w_new_reg[POISON_BIT];
+
+  // Merge the match, occupancy and unknown key of every way
+  // A marked way may hold any key, so it never hits and stays occupied.
   generate
-    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_lookup
-      localparam KEY_BASE = way * KEY_W;
-
-      assign way_hit[way] = re_keyed_reg && merged_keys[KEY_BASE+KEY_VALID_BIT] &&
-          (merged_keys[KEY_BASE+:KEY_MATCH_W] == lookup_key);
-      assign way_occupied[way] = merged_keys[KEY_BASE+KEY_VALID_BIT] || merged_poison[way];
+    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
+      assign way_hit[way] = re_keyed_reg && (forward_new[way] ? new_match :
+          (forward_written[way] ? held_match : (!forward_marked[way] && d_match_reg[way])));
+      assign way_occupied[way] = forward_new[way] ? new_occupied :
+          (forward_written[way] ? held_occupied : (forward_marked[way] || d_occupied_reg[way]));
+      assign way_unknown[way] = forward_new[way] ? new_way[KEY_UNKNOWN_BIT] :
+          (forward_written[way] ? w_new_reg[KEY_UNKNOWN_BIT] : (forward_marked[way] || d_unknown_reg[way]));
     end
   endgenerate
 
   // Choose the less loaded set for a new key, bank 0 on a tie
   assign hit_first = way_hit & (~way_hit + 1'b1);
+  assign unknown_first = way_unknown & (~way_unknown + 1'b1);
   assign load_low = {2'b00, way_occupied[0]} + {2'b00, way_occupied[1]} + {2'b00, way_occupied[2]} +
       {2'b00, way_occupied[3]};
   assign load_high = {2'b00, way_occupied[4]} + {2'b00, way_occupied[5]} + {2'b00, way_occupied[6]} +
       {2'b00, way_occupied[7]};
   assign free_low = ~way_occupied[WAYS-1:0] & (way_occupied[WAYS-1:0] + 1'b1);
   assign free_high = ~way_occupied[ALL_WAYS-1:WAYS] & (way_occupied[ALL_WAYS-1:WAYS] + 1'b1);
-  assign lookup_full = &way_occupied;
   assign alloc_way = (load_high < load_low) ? {free_high, {WAYS{1'b0}}} : {{WAYS{1'b0}}, free_low};
   assign lookup_found = |way_hit;
+  assign lookup_full = &way_occupied;
 
-  // Select the fields of the hit way, zero for a new key
-  // A way that an older op has written takes its fields from that op's new
-  // way, so only the SRAM fields go through the wide select.
-  reg [FIELDS_W-1:0] target_fields;
-  integer select_index;
+  // Fail closed beside an unknown key
+  // A key not found may be in a way whose key can't be read, so nothing is
+  // allocated. A host write takes that way instead, to clear the marker.
+  assign merged_host_write = re_host_reg && (re_host_op_reg == `PTR_HOP_WRITE);
+  assign lookup_blocked = !lookup_found && (|way_unknown);
+  assign take_unknown = merged_host_write && lookup_blocked;
+  assign lookup_room = lookup_found || take_unknown || (!lookup_full && !lookup_blocked);
+  assign target_way = !re_keyed_reg ? d_select_reg :
+      (lookup_found ? hit_first : (take_unknown ? unknown_first : alloc_way));
 
-  always @(*) begin
-    target_fields = {FIELDS_W{1'b0}};
-    for (select_index = 0; select_index < ALL_WAYS; select_index = select_index + 1) begin
-      if (hit_first[select_index]) begin
-        target_fields = target_fields | d_ways_reg[select_index*WAY_W+KEY_W+:FIELDS_W];
-      end
-    end
-  end
-
-  assign lookup_target = (|(hit_first & forward_new)) ? new_way[KEY_W+:FIELDS_W] :
-      ((|(hit_first & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] : target_fields);
-  assign lookup_target_poison = |(hit_first & merged_poison);
+  // Select the fields of the target way, zero for a new key
+  // A key found in a way that no op ahead writes was found by the read, so
+  // the data way read is the hit way.
+  assign data_used = |(d_select_reg & target_way & from_sram);
+  assign select_bad = |(d_select_reg & d_bad_reg);
+  assign select_owned = d_key_reg[KEY_VALID_BIT] && !(|(d_select_reg & d_unknown_reg));
+  assign lookup_target = (|(target_way & forward_new)) ? new_way[KEY_W+:FIELDS_W] :
+      ((|(target_way & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] :
+      (data_used ? data_fields : {FIELDS_W{1'b0}}));
+  assign lookup_target_poison = (|(target_way & forward_new)) ? new_way[POISON_BIT] :
+      ((|(target_way & forward_written)) ? w_new_reg[POISON_BIT] :
+      (data_used && (d_select_marked_reg || select_bad || (select_owned && (|data_double)))));
+  assign lookup_dirty = data_used && !select_bad &&
+      ((|(d_select_reg & d_key_single_reg)) || (|data_single) || (|data_double));
 
   // Form the signed delta of the op
   assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
   assign merged_negative = re_release_reg || (re_increase_reg && re_side_reg);
   assign merged_delta = merged_negative ? -{3'b000, re_amount_reg} : {3'b000, re_amount_reg};
+
+  // Report one uncorrectable word per op, the data way first
+  // Only a reported key word is marked. Any other bad key word keeps
+  // failing ops closed until a later op or scrub reports it.
+  assign data_report = data_used && !select_bad && (|data_double);
+  assign bad_ways = d_bad_reg & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : d_select_reg);
+  assign bad_first = bad_ways & (~bad_ways + 1'b1);
+  assign mark_way = data_report ? {ALL_WAYS{1'b0}} : bad_first;
+
+  // Count the corrected words the op uses
+  assign single_ways = d_key_single_reg & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : d_select_reg);
+  assign single_first = single_ways & (~single_ways + 1'b1);
+  assign data_single_used = data_used && !select_bad;
+  assign data_single_counted = data_single_used && (|data_single);
+  assign single_keys = count_ways(single_ways);
+  assign single_data = data_single_used ? count_ways({2'b00, data_single}) : 4'd0;
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
@@ -601,69 +719,55 @@ module ptr_exp_position #(
       x_delta_reg <= merged_delta;
       x_thr_reg <= re_thr_reg;
       x_set_reg <= re_set_reg;
-      x_clean_reg <= d_dirty_reg & ~(forward_new | forward_written);
-      x_target_way_reg <= lookup_found ? hit_first : alloc_way;
+      x_target_way_reg <= target_way;
+      x_mark_reg <= mark_way;
       x_found_reg <= lookup_found;
       x_full_reg <= lookup_full;
+      x_room_reg <= lookup_room;
+      x_blocked_reg <= lookup_blocked;
+      x_dirty_reg <= lookup_dirty;
+      x_key_reg <= d_key_reg;
       x_target_reg <= lookup_target;
       x_target_poison_reg <= lookup_target_poison;
     end
   end
 
-  // Report one ECC error per op, uncorrectable first
-  // Only ways of a set that came from SRAM count, so an error is not
-  // reported again by ops that take the set by forwarding.
-  assign report_double = d_double_reg & {{WAYS{merged_from_sram[1]}}, {WAYS{merged_from_sram[0]}}};
-  assign report_single = d_single_reg & {{WAYS{merged_from_sram[1]}}, {WAYS{merged_from_sram[0]}}};
-  assign report_way = (|report_double) ? (report_double & (~report_double + 1'b1)) :
-      (report_single & (~report_single + 1'b1));
-
-  reg [`PTR_ACCOUNT_W-1:0] report_owner;
-  reg [`PTR_FAULT_WORDS_W-1:0] report_words;
-  reg report_global;
-  integer report_index;
-  reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
-
-  // Name the entry by the instrument in the way's key word
-  // A way that names no position (free, or its key word uncorrectable) is
+  // Name the reported entry
+  // A way that names no owner (free, marked or with an unreadable key) is
   // named by its place instead: bank, set and way, in the same number of
   // bits as an instrument.
-  always @(*) begin
-    report_owner  = {`PTR_ACCOUNT_W{1'b0}};
-    report_global = 1'b0;
-    report_entry  = {`PTR_FAULT_ENTRY_W{1'b0}};
-    for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
-      if (report_way[report_index]) begin
-        report_owner = d_ways_reg[report_index*WAY_W+:`PTR_ACCOUNT_W];
-        report_global = d_unowned_reg[report_index] && (|report_double);
-        if (d_unowned_reg[report_index]) begin
-          report_entry = {
-            {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
-            report_index[2],
-            re_set_reg[report_index[2]*SET_W+:SET_W],
-            report_index[1:0]
-          };
-        end else begin
-          report_entry = {
-            {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}},
-            d_ways_reg[report_index*WAY_W+`PTR_ACCOUNT_W+:INSTR_W]
-          };
-        end
-      end
-    end
-  end
+  reg [ALL_WAYS-1:0] report_way;
+  reg report_global;
+  reg report_owned;
+  reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
+  integer report_index;
 
-  // Count every corrected word of the sets taken from SRAM
-  always @(*) begin : count_words
-    integer count_bank;
-    integer count_word;
-    report_words = {`PTR_FAULT_WORDS_W{1'b0}};
-    for (count_bank = 0; count_bank < BANKS; count_bank = count_bank + 1) begin
-      for (count_word = 0; count_word < WAYS * WAY_WORDS; count_word = count_word + 1) begin
-        if (merged_from_sram[count_bank]) begin
-          report_words = report_words +
-              {{(`PTR_FAULT_WORDS_W - 1) {1'b0}}, d_single_words_reg[count_bank*WAYS*WAY_WORDS+count_word]};
-        end
+  always @(*) begin
+    if (data_report) begin
+      report_way = d_select_reg;
+      report_owned = select_owned;
+    end else if (|bad_ways) begin
+      report_way = bad_first;
+      report_owned = 1'b0;
+    end else if (data_single_counted || (|(single_ways & d_select_reg))) begin
+      report_way = d_select_reg;
+      report_owned = select_owned;
+    end else begin
+      report_way = single_first;
+      report_owned = 1'b0;
+    end
+    report_global = (data_report || (|bad_ways)) && !report_owned;
+    report_entry = {
+      {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, d_key_reg[`PTR_ACCOUNT_W+:INSTR_W]
+    };
+    for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
+      if (report_way[report_index] && !report_owned) begin
+        report_entry = {
+          {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
+          report_index[2],
+          re_set_reg[report_index[2]*SET_W+:SET_W],
+          report_index[1:0]
+        };
       end
     end
   end
@@ -673,18 +777,19 @@ module ptr_exp_position #(
       fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
     end else begin
       fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
-      if (s2_valid_reg && (|report_way)) begin
+      if (s2_valid_reg && (data_report || (|bad_ways) || (|single_ways) || data_single_counted)) begin
         fault_ecc_reg[`PTR_FAULT_VALID] <= 1'b1;
         fault_ecc_reg[`PTR_FAULT_GLOBAL] <= report_global;
-        fault_ecc_reg[`PTR_FAULT_WORDS] <= report_words;
-        fault_ecc_reg[`PTR_FAULT_CAUSE] <= (|report_double) ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+        fault_ecc_reg[`PTR_FAULT_WORDS] <= {{(`PTR_FAULT_WORDS_W - 4) {1'b0}}, single_keys + single_data};
+        fault_ecc_reg[`PTR_FAULT_CAUSE] <= (data_report || (|bad_ways)) ? `PTR_CAUSE_ECC_DOUBLE :
+            `PTR_CAUSE_ECC_SINGLE;
         fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
-        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_global ? {`PTR_ACCOUNT_W{1'b0}} : report_owner;
+        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_owned ? d_key_reg[`PTR_ACCOUNT_W-1:0] :
+            {`PTR_ACCOUNT_W{1'b0}};
         fault_ecc_reg[`PTR_FAULT_ENTRY] <= report_entry;
       end
     end
   end
-
   // Classify the op at X1
   assign x_host_write = x_host_reg && (x_host_op_reg == `PTR_HOP_WRITE);
   assign x_host_restore = x_host_reg && (x_host_op_reg == `PTR_HOP_RESTORE);
@@ -725,7 +830,7 @@ module ptr_exp_position #(
 
   assign check_position_ok = !x_reserve_reg || position_ok;
   assign check_full = x_reserve_reg && !x_found_reg && x_full_reg;
-  assign check_error = x_reserve_reg && x_found_reg && x_target_poison_reg;
+  assign check_error = x_reserve_reg && (x_found_reg ? x_target_poison_reg : x_blocked_reg);
 
   // Add the delta to every field
   // A host write or restore takes its data straight from the held request.
@@ -776,21 +881,17 @@ module ptr_exp_position #(
   end
 
   // Commit at X2
-  // A way is kept while it holds a quantity, is poisoned or is tracked.
-  assign slot_ok = x_found_reg || !x_full_reg;
+  // A way is kept while it holds a quantity, is poisoned or is tracked. A
+  // way that the op does not change goes back as read when its read
+  // corrected or poisoned it.
+  assign slot_ok = x_room_reg;
   assign apply = (slot_ok && ((x_reserve_reg && commit_valid && commit_accept) || x_increase_reg || x_host_write)) ||
       (x_found_reg && (x_release_reg || (x_host_restore && n_restore_ok_reg)));
+  assign write_target = apply || x_dirty_reg;
   assign new_poison = x_target_poison_reg && !x_replace;
   assign new_keep = (|n_fields_reg) || new_poison || (n_tracked_reg && !x_host_restore);
-  assign new_way = {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)};
-
-  // Carry the SRAM sets in every cycle
-  // Only the write cycle reads the last copy, so none needs an enable.
-  always @(posedge clk) begin
-    x_ways_reg <= d_ways_reg;
-    n_ways_reg <= x_ways_reg;
-    w_ways_reg <= n_ways_reg;
-  end
+  assign new_way = apply ? {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)} :
+      {x_target_poison_reg, x_target_reg, x_key_reg};
 
   // Hold the write-back way until the next op reaches X2
   // The merge of the op four cycles younger reads it in the cycle after the
@@ -799,8 +900,8 @@ module ptr_exp_position #(
     if (s4_valid_reg) begin
       w_set_reg <= x_set_reg;
       w_new_reg <= new_way;
-      w_apply_reg <= apply ? x_target_way_reg : {ALL_WAYS{1'b0}};
-      w_clean_reg <= x_clean_reg;
+      w_apply_reg <= write_target ? x_target_way_reg : {ALL_WAYS{1'b0}};
+      w_mark_reg <= x_mark_reg & ~(write_target ? x_target_way_reg : {ALL_WAYS{1'b0}});
     end
   end
 
@@ -845,7 +946,7 @@ module ptr_exp_position #(
     end else if (x_host_write && !slot_ok) begin
       host_rsp_status_reg <= `PTR_HST_REFUSED;
     end else if (!x_host_write && !x_found_reg) begin
-      host_rsp_status_reg <= `PTR_HST_NOT_FOUND;
+      host_rsp_status_reg <= x_blocked_reg ? `PTR_HST_ECC : `PTR_HST_NOT_FOUND;
     end else if ((x_host_read || x_host_snapshot) && x_target_poison_reg) begin
       host_rsp_status_reg <= `PTR_HST_ECC;
     end else begin
@@ -878,19 +979,23 @@ module ptr_exp_position #(
     end
   end
 
-  // Sweep every set after reset, then walk them for scrub
+  // Sweep every set after reset, then walk every way for scrub
   always @(posedge clk) begin
     if (!rst_n) begin
       init_done_reg   <= 1'b0;
       init_index_reg  <= {SET_W{1'b0}};
       scrub_index_reg <= {SET_W{1'b0}};
+      scrub_step_reg  <= {STEP_W{1'b0}};
     end else begin
       if (!init_done_reg) begin
         init_index_reg <= init_index_reg + 1'b1;
         init_done_reg  <= (init_index_reg == LAST_SET);
       end
       if (issue_valid && issue_scrub) begin
-        scrub_index_reg <= (scrub_index_reg == LAST_SET) ? {SET_W{1'b0}} : scrub_index_reg + 1'b1;
+        scrub_step_reg <= scrub_step_reg + 1'b1;
+        if (&scrub_step_reg) begin
+          scrub_index_reg <= (scrub_index_reg == LAST_SET) ? {SET_W{1'b0}} : scrub_index_reg + 1'b1;
+        end
       end
     end
   end

@@ -4,7 +4,7 @@ module ptr_exp_checker #(
     parameter int SESSION_W = 10,
     parameter int SET_W = 11,
     parameter int ENTRY_W = 256,
-    parameter int BANK_W = 900,
+    parameter int WAY_W = 225,
     parameter int FAULT_W = 56,
     parameter int FAULT_VALID = 55,
     // Entries followed by the shadow model: accounts and sets 0 to WATCH-1
@@ -51,44 +51,58 @@ module ptr_exp_checker #(
     input logic [ENTRY_W-1:0] exposure_result,
     input logic exposure_result_poison,
     // Position pipeline
+    input logic position_init_done,
     input logic position_s2_valid,
     input logic position_s3_valid,
     input logic position_s4_valid,
-    input logic [1:0] position_from_sram,
+    input logic position_s5_valid,
     input logic [1:0] position_forward_x2,
     input logic [1:0] position_forward_write,
-    input logic [1:0] position_new_double,
-    input logic [2*SET_W-1:0] position_merge_set,
+    input logic [7:0] position_forward_marked,
+    input logic position_keyed,
+    input logic [31:0] position_lookup_key,
+    input logic [7:0] position_way_hit,
+    input logic [7:0] position_way_occupied,
+    input logic [7:0] position_way_unknown,
+    input logic [7:0] position_new_bad,
+    input logic position_data_double,
+    input logic position_blocked,
     input logic [2*SET_W-1:0] position_set,
-    input logic [2*BANK_W-1:0] position_sram_ways,
-    input logic [7:0] position_forward_new,
-    input logic [7:0] position_forward_written,
-    input logic [BANK_W/4-1:0] position_new_way,
-    input logic [BANK_W/4-1:0] position_held_way,
+    input logic position_found,
     input logic [7:0] position_target_way,
+    input logic [WAY_W-2-32:0] position_target,
+    input logic position_target_poison,
+    input logic [7:0] position_mark,
     input logic position_apply,
-    input logic position_s5_valid,
-    input logic [2*SET_W-1:0] position_write_set,
-    input logic [2*BANK_W-1:0] position_write_ways,
-    input logic [7:0] position_write_clean,
-    input logic [7:0] position_write_apply
+    input logic position_write_target,
+    input logic [WAY_W-1:0] position_new_way,
+    input logic [7:0] position_ram_we,
+    input logic [7:0] position_write_apply,
+    input logic [7:0] position_write_mark
 );
 
   localparam int WATCH_W = $clog2(WATCH);
-  localparam int WAY_W = BANK_W / 4;
+  localparam int KEY_W = 32;
+  localparam int FIELDS_W = WAY_W - KEY_W - 1;
+  localparam logic [WAY_W-1:0] MARKER_WAY = {1'b1, {FIELDS_W{1'b0}}, 32'hC000_0000};
 
   logic [WATCH_W-1:0] exposure_merge_slot;
   logic [WATCH_W-1:0] exposure_slot;
-  logic [WATCH_W-1:0] position_merge_slot[2];
   logic [WATCH_W-1:0] position_slot[2];
   logic [ENTRY_W-1:0] exposure_model[WATCH];
   logic exposure_model_poison[WATCH];
   logic exposure_skip[WATCH];
-  logic [BANK_W-1:0] position_model[2][WATCH];
-  logic position_skip[2][WATCH];
-  logic [2*BANK_W-1:0] position_merged;
-  logic [2*BANK_W-1:0] position_ways;
-  logic [2*BANK_W-1:0] position_result;
+  logic [WAY_W-1:0] position_model[2][WATCH][4];
+  logic [7:0] position_hit;
+  logic [7:0] position_occupied;
+  logic [7:0] position_unknown;
+  logic [7:0] position_skip;
+  logic position_skip_data;
+  logic position_was_keyed;
+  logic [31:0] position_key;
+  logic [WAY_W-1:0] position_expected[8];
+  logic [WAY_W-1:0] position_target_expected;
+  logic position_target_watched;
   logic host_outstanding;
   logic [2:0] order_history;
 
@@ -170,34 +184,24 @@ module ptr_exp_checker #(
       {inc_ready, rel_ready, host_rsp_valid, fault[FAULT_VALID]}
   ));
 
-  // Rebuild the merged position sets
-  // The pipeline merges only key words and the hit way's fields, so the
-  // whole sets are rebuilt here from the SRAM sets and the forwarded ways.
-  always_comb begin
-    for (int way = 0; way < 8; way++) begin
-      position_merged[way*WAY_W+:WAY_W] = position_forward_new[way] ? position_new_way :
-          (position_forward_written[way] ? position_held_way : position_sram_ways[way*WAY_W+:WAY_W]);
-    end
-  end
-
+  // Capture the merged position view
+  // The merge only keeps each way's match, occupancy and unknown key, and
+  // the target way's fields, so those are checked against the model at X1.
   always_ff @(posedge clk) begin
     if (position_s2_valid) begin
-      position_ways <= position_merged;
-    end
-  end
-
-  always_comb begin
-    for (int way = 0; way < 8; way++) begin
-      position_result[way*WAY_W+:WAY_W] = (position_apply && position_target_way[way]) ? position_new_way :
-          position_ways[way*WAY_W+:WAY_W];
+      position_hit <= position_way_hit;
+      position_occupied <= position_way_occupied;
+      position_unknown <= position_way_unknown;
+      position_skip <= position_new_bad;
+      position_skip_data <= position_data_double;
+      position_was_keyed <= position_keyed;
+      position_key <= position_lookup_key;
     end
   end
 
   // Index the watched entries
   assign exposure_merge_slot = exposure_merge_account[WATCH_W-1:0];
   assign exposure_slot = exposure_account[WATCH_W-1:0];
-  assign position_merge_slot[0] = position_merge_set[WATCH_W-1:0];
-  assign position_merge_slot[1] = position_merge_set[SET_W+:WATCH_W];
   assign position_slot[0] = position_set[WATCH_W-1:0];
   assign position_slot[1] = position_set[SET_W+:WATCH_W];
 
@@ -211,10 +215,10 @@ module ptr_exp_checker #(
         exposure_model[entry] <= '0;
         exposure_model_poison[entry] <= 1'b0;
         exposure_skip[entry] <= 1'b0;
-        position_skip[0][entry] <= 1'b0;
-        position_skip[1][entry] <= 1'b0;
-        position_model[0][entry] <= '0;
-        position_model[1][entry] <= '0;
+        for (int way = 0; way < 4; way++) begin
+          position_model[0][entry][way] <= '0;
+          position_model[1][entry][way] <= '0;
+        end
       end
     end else begin
       if (exposure_s2_valid && 32'(exposure_merge_account) < WATCH) begin
@@ -225,12 +229,14 @@ module ptr_exp_checker #(
         exposure_model_poison[exposure_slot] <= exposure_result_poison;
       end
       for (int bank = 0; bank < 2; bank++) begin
-        if (position_s2_valid && 32'(position_merge_set[bank*SET_W+:SET_W]) < WATCH) begin
-          position_skip[bank][position_merge_slot[bank]] <=
-              position_from_sram[bank] && position_new_double[bank];
-        end
         if (position_s4_valid && 32'(position_set[bank*SET_W+:SET_W]) < WATCH) begin
-          position_model[bank][position_slot[bank]] <= position_result[bank*BANK_W+:BANK_W];
+          for (int way = 0; way < 4; way++) begin
+            if (position_write_target && position_target_way[bank*4+way]) begin
+              position_model[bank][position_slot[bank]][way] <= position_new_way;
+            end else if (position_mark[bank*4+way]) begin
+              position_model[bank][position_slot[bank]][way] <= MARKER_WAY;
+            end
+          end
         end
       end
     end
@@ -242,32 +248,56 @@ module ptr_exp_checker #(
       exposure_value == exposure_model[exposure_slot] &&
       exposure_poison == exposure_model_poison[exposure_slot]);
 
-  position_forwarding_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      position_s3_valid && 32'(position_set[SET_W-1:0]) < WATCH && !position_skip[0][position_slot[0]] |->
-      position_ways[BANK_W-1:0] == position_model[0][position_slot[0]]);
-
-  position_forwarding_high :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      position_s3_valid && 32'(position_set[2*SET_W-1:SET_W]) < WATCH &&
-      !position_skip[1][position_slot[1]] |->
-      position_ways[2*BANK_W-1:BANK_W] == position_model[1][position_slot[1]]);
-
-  // A corrected way is written back with the value the last op left
-  // The write-back skips ways that an older op wrote after the read, so the
-  // value written must still be the current one.
-  for (genvar bank = 0; bank < 2; bank++) begin : g_clean
-    for (genvar way = 0; way < 4; way++) begin : g_way
-      localparam int INDEX = bank * 4 + way;
-
-      position_clean_write_current :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          position_s5_valid && position_write_clean[INDEX] && !position_write_apply[INDEX] &&
-          32'(position_write_set[bank*SET_W+:SET_W]) < WATCH |->
-          position_write_ways[INDEX*WAY_W+:WAY_W] ==
-          position_model[bank][position_write_set[bank*SET_W+:WATCH_W]][way*WAY_W+:WAY_W]);
+  // Expected ways of the op at X1
+  always_comb begin
+    position_target_expected = '0;
+    position_target_watched = 1'b0;
+    for (int way = 0; way < 8; way++) begin
+      position_expected[way] = position_model[way / 4][position_slot[way / 4]][way % 4];
+      if (position_target_way[way]) begin
+        position_target_expected = position_expected[way];
+        position_target_watched = 32'(position_set[(way / 4)*SET_W+:SET_W]) < WATCH;
+      end
     end
   end
+
+  // Every way the op did not newly find unreadable matches the model
+  for (genvar way = 0; way < 8; way++) begin : g_forward
+    localparam int BANK = way / 4;
+
+    position_forwarding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        position_s3_valid && 32'(position_set[BANK*SET_W+:SET_W]) < WATCH && !position_skip[way] |->
+        position_occupied[way] == (position_expected[way][31] || position_expected[way][WAY_W-1]) &&
+        position_unknown[way] == position_expected[way][30] &&
+        position_hit[way] == (position_was_keyed && position_expected[way][31] && !position_expected[way][30] &&
+                              position_expected[way][29:0] == position_key[29:0]));
+  end
+
+  position_forwarding_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      position_s3_valid && (position_found || !position_was_keyed) && !position_skip_data &&
+      !(|(position_target_way & position_skip)) && position_target_watched |->
+      position_target == position_target_expected[WAY_W-2:KEY_W] &&
+      position_target_poison == position_target_expected[WAY_W-1]);
+
+  position_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) position_s2_valid |-> $onehot0(position_way_hit));
+
+  // A way written as read holds the value the last op left
+  position_clean_write_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      position_s4_valid && position_write_target && !position_apply && !position_skip_data &&
+      position_target_watched |->
+      position_new_way == position_target_expected);
+
+  // Only the chosen way and the marked way are written
+  position_write_chosen_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      position_init_done |->
+      position_ram_we == (position_s5_valid ? (position_write_apply | position_write_mark) : 8'd0) &&
+      (!position_s5_valid || ($onehot0(position_write_apply) && $onehot0(position_write_mark) &&
+                              (position_write_apply & position_write_mark) == '0)));
 
   // Cover a fill increase and a new order on one account together
   localparam logic [1:0] OPK_NEW = 2'd1;
@@ -291,8 +321,14 @@ module ptr_exp_checker #(
   cover property (@(posedge clk)
       rst_n && position_s2_valid && |(position_forward_write & ~position_forward_x2));
 
-  // Cover a corrected position way written back
+  // Cover a position way written as read, a forwarded marker and a blocked key
   position_corrected_write :
-  cover property (@(posedge clk) rst_n && position_s5_valid && |(position_write_clean & ~position_write_apply));
+  cover property (@(posedge clk) rst_n && position_s4_valid && position_write_target && !position_apply);
+
+  position_forward_marker :
+  cover property (@(posedge clk) rst_n && position_s2_valid && |position_forward_marked);
+
+  position_blocked_key :
+  cover property (@(posedge clk) rst_n && position_s2_valid && position_keyed && position_blocked);
 
 endmodule

@@ -423,7 +423,7 @@ async def host_command(tb, backdoor, table_op, instrument, account, words, label
 @cocotb.test()
 async def position_single_host_write(dut):
     config = position_config()
-    tb = await bring_up(dut, config, seed=134)
+    tb = await bring_up(dut, config, seed=134, watchdog_cycles=400_000)
     checks = Checks(tb)
     backdoor = Backdoor(dut)
     plan = FaultPlan()
@@ -479,13 +479,18 @@ async def position_single_host_write(dut):
                     planted.cycle - command_cycle, status, fixed, rise, ways, target_status, target_words,
                     neighbour_status, neighbour_words)
 
-        # Count an error once when it is read. A word that the write replaces may go uncounted, and so may an
-        # error planted after the command read the set, because the write of the set then overwrites it.
-        if replaced or delay >= 0 and kind == "write":
-            checks.expect(rise in (0, 1), f"round {number}: CNT_ECC_SINGLE rose by {rise}")
+        # Count an error each time an op uses it before it is rewritten. The write reads the key word of
+        # every way of the set but rewrites only its own, so a key word error in the neighbour's way is
+        # counted by the write when the write reads it, and again by the scrubber. A word that the write
+        # replaces may go uncounted, and so may an error planted after the command read the set.
+        if errored == neighbour and word == 0 and kind == "write":
+            allowed = (2,) if delay < 0 else (1, 2)
+        elif replaced or delay >= 0 and kind == "write":
+            allowed = (0, 1)
         else:
-            checks.expect(rise == 1, f"round {number}: CNT_ECC_SINGLE rose by {rise} for one error")
-        plan.count(fixed, "CNT_ECC_SINGLE", min(max(rise, 0), 1))
+            allowed = (1,)
+        checks.expect(rise in allowed, f"round {number}: CNT_ECC_SINGLE rose by {rise}, expected {allowed}")
+        plan.count(fixed, "CNT_ECC_SINGLE", rise if rise in allowed else max(allowed))
         if not replaced:
             checks.expect(stored == planted.original,
                           f"round {number}: {errored} word {word} stores 0x{stored:010x}, expected the "

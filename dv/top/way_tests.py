@@ -440,6 +440,19 @@ async def shared_set(tb, checks, backdoor, client, exchange):
     return books, places, target, neighbour
 
 
+def reads_before_rewrite(errored, word, filled, target, offset):
+    """Reads that count one corrected position word before an op rewrites its way.
+
+    Every op reads the key words of the whole set but writes only its own way.
+    A key word error in the target's way is therefore read and counted by the
+    neighbour's increase when that comes first, and again by the order, which
+    rewrites the way. Data words are read only by the op on their own way.
+    """
+    if word == 0 and errored == target and filled != target and offset < 0:
+        return 2
+    return 1
+
+
 def column_of(places, key, word):
     path, index, way = places[key]
     return path, index, POSITION_WAY_WORDS * way + word
@@ -478,7 +491,7 @@ async def position_single_neighbours(dut):
         await first_beat(tb, "s_ord", reader.session)
         planted = await plant(tb, backdoor, f"position {errored} word {word}", path, index, column,
                               [tb.rng.randrange(CODE_BITS)])
-        plan.count(planted.cycle, "CNT_ECC_SINGLE")
+        plan.count(planted.cycle, "CNT_ECC_SINGLE", reads_before_rewrite(errored, word, filled, target, offset))
         await order_task
         await fill_task
         result = (await wait_outcomes(tb, [reader], since))[0]
@@ -501,13 +514,15 @@ async def position_single_neighbours(dut):
             checks.expect(stored == planted.original, f"round {number}: key word stores 0x{stored:010x}, "
                           f"expected the corrected 0x{planted.original:010x}")
 
-    # Check that every error was counted once and raised no fault
+    # Check that every read of an error before its rewrite was counted and raised no fault
     end = await counters(tb)
     rises = {name: end[name] - start[name] for name in end}
     rejecting = await tb.read(msg.REG_REJECT_NEW)
+    reads = sum(reads_before_rewrite(errored, word, filled, target, offset)
+                for errored, word, _, filled, offset in rounds)
     tb.log.info("%d rounds; counters rose by %s", len(rounds), rises)
-    checks.expect(rises == {"CNT_ECC_SINGLE": len(rounds), "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
-                  f"counters rose by {rises} for {len(rounds)} single-bit errors")
+    checks.expect(rises == {"CNT_ECC_SINGLE": reads, "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
+                  f"counters rose by {rises} for {len(rounds)} single-bit errors read {reads} times")
     checks.expect(rejecting == 0, f"REJECT_NEW reads 0x{rejecting:x} after single-bit errors")
     await tb.read_state(config)
     checks.finish(plan)
@@ -615,7 +630,7 @@ def next_visit(tb, last, period, lead=120):
 @cocotb.test()
 async def position_scrub_neighbours(dut):
     config = position_config()
-    tb = await bring_up(dut, config, seed=125)
+    tb = await bring_up(dut, config, seed=125, watchdog_cycles=300_000)
     checks = Checks(tb)
     backdoor = Backdoor(dut)
     plan = FaultPlan()
@@ -637,22 +652,26 @@ async def position_scrub_neighbours(dut):
         await tb.wait_cycle(visit - 30)
         planted = await plant(tb, backdoor, "target key word", path, index, column, [tb.rng.randrange(CODE_BITS)])
         fixed = await scrub_fix(tb, backdoor, planted, 200)
-        plan.count(fixed, "CNT_ECC_SINGLE")
         await filling
         await tb.drain()
 
         # Check that only the neighbour's way changed and the error was counted
         frame = tb.epoch.feedback[-1]
         increase = increase_cycle(tb, frame)
+        plan.count(fixed, "CNT_ECC_SINGLE", 2 if increase < fixed - 11 else 1)
         after = position_image(tb, backdoor)
         ways = changed_position_ways(before, after)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
         tb.log.info("expected rewrite in cycle %d; error corrected in cycle %d (%s); neighbour increase cycle %d "
                     "(rewrite %+d); ways changed %s; CNT_ECC_SINGLE rose by %d", visit, fixed,
                     scrub_label(fixed, visit), increase, increase - visit, ways, rises[-1])
+        # Count the error again when the increase reads it before the scrub op does. The scrub op issues
+        # 11 cycles before its rewrite is seen here, and the increase leaves the target's way as it is.
+        reads = 2 if increase < fixed - 11 else 1
         checks.expect(ways == [places[neighbour]], f"fill at rewrite {offset:+d}: position ways {ways} changed, "
                       "expected only the neighbour's")
-        checks.expect(rises[-1] == 1, f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}")
+        checks.expect(rises[-1] == reads, f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}, "
+                      f"expected {reads}")
 
     end = await counters(tb, ("CNT_ECC_DOUBLE", "CNT_FAULTS"))
     checks.expect(end == {"CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0}, f"counters {end} after single-bit errors")

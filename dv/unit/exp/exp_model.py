@@ -76,6 +76,12 @@ class Way:
     instrument: int
     fields: list = field(default_factory=lambda: [0, 0, 0])
     poison: bool = False
+    unknown: bool = False
+
+
+def unknown_way():
+    """A way whose key can't be read: occupied, never found, named by no owner."""
+    return Way(None, None, [0, 0, 0], True, True)
 
 
 @dataclass
@@ -125,9 +131,25 @@ class ExpModel:
         """Return (bank, set, way) of the key, or None."""
         for bank, index in self.candidates(account, instrument):
             for way, entry in enumerate(self.banks[bank][index]):
-                if entry is not None and entry.account == account and entry.instrument == instrument:
+                if (entry is not None and not entry.unknown and entry.account == account
+                        and entry.instrument == instrument):
                     return bank, index, way
         return None
+
+    def unknown_slot(self, account, instrument):
+        """Return the first way among the key's candidates whose key can't be read, or None."""
+        for bank, index in self.candidates(account, instrument):
+            for way, entry in enumerate(self.banks[bank][index]):
+                if entry is not None and entry.unknown:
+                    return bank, index, way
+        return None
+
+    def blocked(self, account, instrument):
+        """A key not found beside an unreadable key fails closed."""
+        return self.find(account, instrument) is None and self.unknown_slot(account, instrument) is not None
+
+    def mark_unknown(self, bank, index, way):
+        self.banks[bank][index][way] = unknown_way()
 
     def free_slot(self, account, instrument):
         """Return the (bank, set, way) a new key would take, or None when both sets are full."""
@@ -172,6 +194,8 @@ class ExpModel:
         if place is None:
             if not allocate:
                 return True
+            if self.blocked(account, instrument):
+                return False
             place = self.free_slot(account, instrument)
             if place is None:
                 return False
@@ -209,7 +233,7 @@ class ExpModel:
             position_ok = net + open_buy <= to_s64(position_thr)
         else:
             position_ok = open_sell - net <= to_s64(position_thr)
-        error = self.exposure_poison[account] or poison
+        error = self.exposure_poison[account] or poison or self.blocked(account, instrument)
         return credit_ok, position_ok, full, error
 
     def order_commit(self, kind, account, instrument, side, quantity, notional):
@@ -271,7 +295,7 @@ class ExpModel:
         if op == HOP_RESTORE and not self.tracked(TBL_POSITION, account, instrument):
             return HST_REFUSED, pack_fields(current)
         if op in (HOP_READ, HOP_SNAPSHOT, HOP_RESTORE) and entry is None:
-            return HST_NOT_FOUND, 0
+            return (HST_ECC if self.blocked(account, instrument) else HST_NOT_FOUND), 0
         if op in (HOP_READ, HOP_SNAPSHOT):
             if op == HOP_SNAPSHOT:
                 self.tracker = Tracker(TBL_POSITION, account, instrument, [0, 0, 0])
@@ -280,7 +304,7 @@ class ExpModel:
         host[NET] = to_s64(host[NET])
         if op == HOP_WRITE:
             if place is None:
-                place = self.free_slot(account, instrument)
+                place = self.unknown_slot(account, instrument) or self.free_slot(account, instrument)
                 if place is None:
                     return HST_REFUSED, 0
                 bank, set_number, way = place
@@ -307,7 +331,7 @@ class ExpModel:
         for bank in (0, 1):
             for index in range(self.sets):
                 for way, entry in enumerate(self.banks[bank][index]):
-                    if entry is not None:
+                    if entry is not None and not entry.unknown:
                         keys[(entry.account, entry.instrument)] = (bank, index, way)
         return keys
 

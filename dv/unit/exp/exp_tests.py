@@ -33,6 +33,7 @@ from exp_model import (
 
 SCRUB_INTERVAL = 16
 KEY_VALID = 1 << 31
+MARKER_KEY = 0xC0000000
 
 
 def plusarg(name, default):
@@ -442,40 +443,81 @@ async def exp_poison_position(dut):
 
 @cocotb.test()
 async def exp_poison_unowned(dut):
-    """Double-bit errors in a free way and in a key word are reported with the global bit."""
+    """Double-bit errors in a free way and in key words are reported with the global bit."""
     bench = await make_bench(dut, 5)
+    model = bench.model
     account, instrument = 6, 300
     bench.increase(FeedbackOp(account, instrument, 1, 100, 25))
     await bench.drain()
-    bank, index, way = bench.model.find(account, instrument)
-    set_base = (bank << (bench.model.set_bits + 2)) | (index << 2)
+    bank, index, way = model.find(account, instrument)
+    set_base = (bank << (model.set_bits + 2)) | (index << 2)
 
-    # A free way stays free and is written back clean
-    free = bench.model.banks[bank][index].index(None)
+    # Only the scrubber reads a free way's data, and writes it back clean
+    free = model.banks[bank][index].index(None)
     await bench.backdoor(
         lambda b: b.poke_position(bank, index, free, 3, flip_bits(b.peek_position(bank, index, free, 3), 1, 2))
     )
     bench.host(HostOp(TBL_POSITION, HOP_READ, instrument, account))
-    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, 0, set_base | free, True))
     await bench.drain()
+    bench.check_faults()
+    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, 0, set_base | free, True))
+    await bench.run(SCRUB_INTERVAL * 8 * model.sets + 100)
     for word in (0, 3):
         mark = syndrome(bench.peek_position(bank, index, free, word))
         if mark != 0:
             bench.error(f"free way word {word} syndrome {mark:#x}, expected a clean word")
     bench.check_faults()
 
-    # Flip instrument bit 4 and a check bit, so the way now reads as another key
+    # An unreadable key word becomes a marker, and the key is not found
     await bench.backdoor(
         lambda b: b.poke_position(bank, index, way, 0, flip_bits(b.peek_position(bank, index, way, 0), 20, 35))
     )
-    bench.model.banks[bank][index][way] = Way(account, instrument ^ 0x10, [0, 0, 0], True)
+    model.mark_unknown(bank, index, way)
     bench.host(HostOp(TBL_POSITION, HOP_READ, instrument, account))
-    bench.host(HostOp(TBL_POSITION, HOP_READ, instrument ^ 0x10, account, check_data=False))
     bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, 0, set_base | way, True))
     await bench.drain()
-    mark = syndrome(bench.peek_position(bank, index, way, 0))
-    if mark != POISON_SYNDROME:
-        bench.error(f"key word syndrome {mark:#x}, expected the poison mark")
+    code = bench.peek_position(bank, index, way, 0)
+    if syndrome(code) != POISON_SYNDROME or code & 0xFFFFFFFF != MARKER_KEY:
+        bench.error(f"key word {code:#x}, expected the unknown-key marker")
+    bench.check_faults()
+
+    # An absent key of the same set fails closed, and the marker is not reported again
+    (other_account, other_instrument), = keys_for_set(model, bank, index, (account, instrument), 1)
+    bench.order(OrderOp(OPK_NEW, other_account, other_instrument, 0, 5, 5))
+    bench.increase(FeedbackOp(other_account, other_instrument, 0, 5, 5))
+    bench.host(HostOp(TBL_POSITION, HOP_READ, other_instrument, other_account))
+    await bench.drain()
+    if model.find(other_account, other_instrument) is not None:
+        bench.error("a key was allocated beside an unknown key")
+    bench.check_faults()
+
+    # A host write of the lost key takes the marker way back
+    bench.host(HostOp(TBL_POSITION, HOP_WRITE, instrument, account, pack_fields([-25, 7, 0])))
+    await bench.drain()
+    if model.find(account, instrument) != (bank, index, way):
+        bench.error(f"host write placed the key at {model.find(account, instrument)}, expected way {way}")
+    bench.order(OrderOp(OPK_NEW, account, instrument, 0, 5, 5))
+    bench.increase(FeedbackOp(other_account, other_instrument, 0, 5, 5))
+    await bench.drain()
+    check_placement(bench)
+
+    # A marker is never found by account 0, instrument 0
+    bank, index = model.candidates(0, 0)[0]
+    free = model.banks[bank][index].index(None)
+    await bench.backdoor(
+        lambda b: b.poke_position(bank, index, free, 0, flip_bits(b.peek_position(bank, index, free, 0), 3, 9))
+    )
+    model.mark_unknown(bank, index, free)
+    set_base = (bank << (model.set_bits + 2)) | (index << 2)
+    bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, 0, set_base | free, True))
+    bench.host(HostOp(TBL_POSITION, HOP_READ, 0, 0))
+    await bench.drain()
+    bench.increase(FeedbackOp(0, 0, 0, 5, 5))
+    bench.host(HostOp(TBL_POSITION, HOP_READ, 0, 0))
+    await bench.drain()
+    if model.find(0, 0) is not None:
+        bench.error("account 0, instrument 0 was allocated beside a marker")
+    await read_back(bench, accounts=[0, account, other_account])
     bench.check_faults()
     bench.finish()
 
@@ -530,7 +572,7 @@ async def exp_single_errors(dut):
     for account, instrument in keys[:3]:
         bench.order(OrderOp(OPK_NEW, account, instrument, 1, 1, 1))
     await bench.drain()
-    await bench.run(SCRUB_INTERVAL * (model.sets + model.sessions) + 100)
+    await bench.run(SCRUB_INTERVAL * (8 * model.sets + model.sessions) + 100)
     for flip in flips:
         if flip[0] == "exposure":
             code = bench.peek_exposure(flip[1], flip[2])
@@ -709,21 +751,30 @@ async def exp_scrub_pass(dut):
     traffic = RandomTraffic(bench, rng, order_rate=1.0, feedback_rate=1.0, host_rate=0.05, paced=True)
     bench.hook = traffic
     wraps = {"exposure": [], "position": []}
-    units = {"exposure": (bench.dut.u_exposure, model.sessions), "position": (bench.dut.u_position, model.sets)}
-    last = {name: int(unit.scrub_index_reg.value) for name, (unit, _) in units.items()}
-    limit = 3 * SCRUB_INTERVAL * max(model.sets, model.sessions) + 2000
+    # A position scrub op reads one way, so a pass takes eight ops per set
+    units = {
+        "exposure": (bench.dut.u_exposure, model.sessions, model.sessions),
+        "position": (bench.dut.u_position, model.sets, 8 * model.sets),
+    }
+    last = {name: int(unit.scrub_index_reg.value) for name, (unit, _, _) in units.items()}
+
+    # Time the first pass from its start, since both walks begin at entry 0 after reset
+    for name, (unit, _, _) in units.items():
+        if last[name] == 0 and bench.counts["scrub"] == 0:
+            wraps[name].append(bench.cycle)
+    limit = 3 * SCRUB_INTERVAL * max(8 * model.sets, model.sessions) + 2000
     while min(len(w) for w in wraps.values()) < 2 and bench.cycle < limit:
         await bench.step()
-        for name, (unit, size) in units.items():
+        for name, (unit, indexes, _) in units.items():
             index = int(unit.scrub_index_reg.value)
-            if index == 0 and last[name] == size - 1:
+            if index == 0 and last[name] == indexes - 1:
                 wraps[name].append(bench.cycle)
             last[name] = index
         if bench.cycle % 4096 == 0:
             bench.log.info("cycle %d: %s", bench.cycle, bench.counts)
     bench.hook = None
     await bench.drain()
-    for name, (unit, size) in units.items():
+    for name, (unit, _, size) in units.items():
         cycles = [b - a for a, b in zip(wraps[name], wraps[name][1:])]
         bench.log.info("%s scrub pass: %s cycles for %d entries under full load", name, cycles, size)
         if not cycles:
@@ -765,5 +816,197 @@ async def exp_reset_in_traffic(dut):
     await bench.drain()
     await read_back(bench)
     check_placement(bench)
+    bench.check_faults()
+    bench.finish()
+
+
+async def run_logged(bench, cycles):
+    """Step the bench and return the cycle and kind of every order and feedback issue."""
+    issued = []
+    for _ in range(cycles):
+        await bench.step()
+        for kind in ("order", "increase", "release"):
+            if int(getattr(bench.dut, f"{kind}_issue").value):
+                issued.append((bench.cycle - 1, kind))
+    return issued
+
+
+def next_slot(bench, ahead=16):
+    """Return a read cycle far enough ahead for an order op, and free the order spacing for it."""
+    base = bench.cycle + ahead - (bench.cycle % 2)
+    bench.order_spacing = 8
+    bench.last_order = base - 8
+    return base
+
+
+def check_spacing(bench, issued, first, second, distance):
+    """Expect the second op to issue exactly distance cycles after the first."""
+    cycles = {kind: [cycle for cycle, name in issued if name == kind] for kind in (first, second)}
+    pairs = [(a, b) for a in cycles[first] for b in cycles[second] if b - a == distance]
+    if not pairs:
+        bench.error(f"no {second} issued {distance} cycles after an {first}: {issued}")
+
+
+def fill_other_sets(bench, keys, load):
+    """Preload the bank 1 candidate set of every key to the given load, so bank 0 takes them."""
+    model = bench.model
+    fillers = []
+    for account, instrument in keys:
+        index = model.set_index(1, account, instrument)
+        taken = sum(entry is not None for entry in model.banks[1][index])
+        spare = [key for key in keys_for_set(model, 1, index, None, load + len(keys)) if key not in keys]
+        for way, key in zip(range(taken, load), spare):
+            model.banks[1][index][way] = Way(key[0], key[1], [0, 5, 0])
+            fillers.append((index, way, key))
+
+    def preload(bench):
+        for index, way, (account, instrument) in fillers:
+            words = [position_key_word(account, instrument), 0, 0, 5, 0, 0, 0]
+            for word, value in enumerate(words):
+                bench.poke_position(1, index, way, word, encode(value))
+
+    return preload
+
+
+@cocotb.test()
+async def exp_position_adjacent_allocs(dut):
+    """Two ops on one set allocate in adjacent op slots, with the first op accepted or rejected."""
+    bench = await make_bench(dut, 10)
+    model = bench.model
+    rng = bench.random
+    index = rng.randrange(4)
+    keys = keys_for_set(model, 0, index, None, 6)
+    await bench.backdoor(fill_other_sets(bench, keys, 3))
+
+    # An accepted new order and an increase two cycles behind it
+    for accept, (first, second) in ((True, keys[0:2]), (False, keys[2:4])):
+        base = next_slot(bench)
+        bench.order(OrderOp(OPK_NEW, first[0], first[1], 0, rng.randrange(1, 100), 10, accept=accept),
+                    earliest=base)
+        bench.increase(FeedbackOp(second[0], second[1], 1, 10, rng.randrange(1, 100)), earliest=base + 1)
+        issued = await run_logged(bench, 40)
+        check_spacing(bench, issued, "order", "increase", 2)
+        await bench.drain()
+        bench.log.info("order %s accepted %s, increase %s: placed at %s and %s", first, accept, second,
+                       model.find(*first), model.find(*second))
+
+    # Two increases in consecutive read slots
+    for account, instrument in keys[4:6]:
+        bench.increase(FeedbackOp(account, instrument, 0, 10, rng.randrange(1, 100)), earliest=bench.cycle + 4)
+    issued = await run_logged(bench, 40)
+    check_spacing(bench, issued, "increase", "increase", 2)
+    await bench.drain()
+
+    # Every key is in its own way of the one set, as the serial model placed it
+    placed = [model.find(*key) for key in keys]
+    bench.log.info("placements %s", placed)
+    if [place for place in placed if place is not None and place[:2] == (0, index)] != \
+            [(0, index, way) for way in range(4)]:
+        bench.error(f"bank 0 set {index} holds {placed}, expected its four ways in order")
+    check_placement(bench)
+    await read_back(bench, accounts=[key[0] for key in keys])
+    bench.check_faults()
+    bench.finish()
+
+
+@cocotb.test()
+async def exp_position_hit_allocated(dut):
+    """An op hits the way that the op two or four cycles ahead of it has just allocated."""
+    bench = await make_bench(dut, 11)
+    model = bench.model
+    rng = bench.random
+    index = rng.randrange(4)
+    keys = keys_for_set(model, 0, index, None, 6)
+
+    # A position threshold exactly at the sum that the increase leaves, or one below it
+    def boundary_check(margin):
+        def thresholds(model, op):
+            place = model.find(op.account, op.instrument)
+            net, open_buy, _ = model.way_at(place).fields if place else (0, 0, 0)
+            return (1 << 64) - 1, net + open_buy + margin
+        return thresholds
+
+    # An increase two or four cycles ahead of an order on the same new key
+    for (account, instrument), distance, margin in zip(keys[:4], (2, 4, 2, 4), (0, 0, -1, -1)):
+        base = next_slot(bench)
+        bench.increase(FeedbackOp(account, instrument, 0, 10, rng.randrange(1, 1000)), earliest=base - distance)
+        bench.order(OrderOp(OPK_NEW, account, instrument, 0, 3, 10, accept=True,
+                            thresholds=boundary_check(margin)), earliest=base)
+        issued = await run_logged(bench, 40)
+        check_spacing(bench, issued, "increase", "order", distance)
+        await bench.drain()
+
+    # Two increases on one new key in consecutive read slots
+    account, instrument = keys[4]
+    for side in (0, 1):
+        bench.increase(FeedbackOp(account, instrument, side, 10, rng.randrange(1, 1000)), earliest=bench.cycle + 4)
+    issued = await run_logged(bench, 40)
+    check_spacing(bench, issued, "increase", "increase", 2)
+    await bench.drain()
+
+    # Each key holds one way, with the sum of both ops
+    for key in keys[:5]:
+        (bank0, set0), (bank1, set1) = model.candidates(*key)
+        copies = [(bank, number, way) for bank, number in ((bank0, set0), (bank1, set1)) for way in range(4)
+                  if bench.peek_position(bank, number, way, 0) & 0xFFFFFFFF == position_key_word(*key)]
+        if len(copies) != 1:
+            bench.error(f"key {key} is held in {copies}, expected one way")
+    check_placement(bench)
+    await read_back(bench, accounts=[key[0] for key in keys])
+    bench.check_faults()
+    bench.finish()
+
+
+@cocotb.test()
+async def exp_position_single_beside_double(dut):
+    """The hit way holds a single-bit error while other ways of its set hold unreadable key words."""
+    bench = await make_bench(dut, 12)
+    model = bench.model
+    rng = bench.random
+    index = rng.randrange(4)
+    (account, instrument), (other_account, other_instrument) = keys_for_set(model, 0, index, None, 2)
+    bench.increase(FeedbackOp(account, instrument, 0, 10, 500))
+    await bench.drain()
+    bank, number, way = model.find(account, instrument)
+    assert (bank, number) == (0, index), "the key was not placed in bank 0"
+    bad = [candidate for candidate in range(4) if candidate != way][-2:]
+    set_base = number << 2
+
+    # Flip one bit of a data word of the hit way, and two of each other key word
+    def corrupt(bench):
+        bench.poke_position(0, number, way, 2, flip_bits(bench.peek_position(0, number, way, 2), 5))
+        for candidate in bad:
+            bench.poke_position(0, number, candidate, 0,
+                                flip_bits(bench.peek_position(0, number, candidate, 0), 1, 33))
+
+    await bench.backdoor(corrupt)
+    for candidate in bad:
+        model.mark_unknown(0, number, candidate)
+
+    # The order finds its key, and the increase behind it fails closed
+    base = next_slot(bench)
+    bench.order(OrderOp(OPK_NEW, account, instrument, 0, 7, 10, accept=True), earliest=base)
+    bench.increase(FeedbackOp(other_account, other_instrument, 0, 10, 20), earliest=base + 1)
+    for candidate in bad:
+        bench.faults_expected.append(Fault(CAUSE_ECC_DOUBLE, TBL_POSITION, 0, set_base | candidate, True))
+    issued = await run_logged(bench, 40)
+    check_spacing(bench, issued, "order", "increase", 2)
+    await bench.drain()
+    if model.find(other_account, other_instrument) is not None:
+        bench.error("the increase allocated a way beside unreadable keys")
+
+    # The hit way went back corrected and each bad key word is a marker
+    if syndrome(bench.peek_position(0, number, way, 2)) != 0:
+        bench.error("the hit way's data word was not written back corrected")
+    for candidate in bad:
+        code = bench.peek_position(0, number, candidate, 0)
+        if syndrome(code) != POISON_SYNDROME or code & 0xFFFFFFFF != MARKER_KEY:
+            bench.error(f"way {candidate} key word {code:#x}, expected the unknown-key marker")
+
+    # Later ops see the markers without reporting them
+    bench.order(OrderOp(OPK_NEW, other_account, other_instrument, 0, 7, 10))
+    bench.host(HostOp(TBL_POSITION, HOP_READ, other_instrument, other_account))
+    await bench.drain()
+    await read_back(bench, accounts=[account, other_account])
     bench.check_faults()
     bench.finish()

@@ -36,6 +36,9 @@ SMALL_TESTS = [
     "exp_host_ops",
     "exp_scrub_pass",
     "exp_reset_in_traffic",
+    "exp_position_adjacent_allocs",
+    "exp_position_hit_allocated",
+    "exp_position_single_beside_double",
 ]
 
 
