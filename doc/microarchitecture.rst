@@ -424,24 +424,24 @@ cancel-ack's kind byte now tells the two apart. It leaves out sequence
 numbers, fills at a price other than the order's, and more than one key.
 
 The position table keeps each way of a bank in its own ``ptr_ram`` under one
-``ptr_ram_ways``, so that a write touches only the ways that must change.
-An op decodes the key word of each of its eight candidate ways and the data
-words of one way only. In the read-data cycle ``A+1`` it decodes the eight
-key words, compares each with its own key and sorts it as clean,
-corrected, newly uncorrectable, stored poison with a readable key, or the
-unknown-key marker. It then picks its data way, which is the way whose SRAM
-key matches (or, for a scrub op, the way the walk names), and passes that
-way's six data words on still encoded. Six decoders correct them in
-``A+2``. A free way that an op allocates is never decoded, because the op
-writes it whole.
+``ptr_ram_ways``, so that a write touches only the ways that must change. An
+op decodes the key word of each of its eight candidate ways and the data
+words of one way only. In the read-data cycle ``A+1``
+``ptr_exp_position_keys`` decodes the eight key words, compares each with
+the op's key and sorts it as clean, corrected, newly uncorrectable, stored
+poison with a readable key, or the unknown-key marker. It then picks the
+op's data way, which is the way whose SRAM key matches (or, for a scrub op,
+the way the walk names), and passes that way's six data words on still
+encoded. Six decoders correct them in ``A+2``. A free way that an op
+allocates is never decoded, because the op writes it whole.
 
 The unknown-key marker is stored poison whose key word holds only the valid
-bit and bit 30, with zero data words. It stands for a key that can no
-longer be read. A marker or a newly uncorrectable key word is occupied,
-never hits and names no owner. When such a way is among the eight and the
-op's key is not found elsewhere, the op fails closed and allocates nothing.
-An order then gets ``exp_error``, an increase is treated as finding no
-position way, a host read or snapshot answers status 4 and a release
+bit and bit 30, and it is written with zero data words. It stands for a key
+that can no longer be read. A marker or a newly uncorrectable key word is
+occupied, never hits and names no owner. When such a way is among the eight
+and the op's key is not found elsewhere, the op fails closed and allocates
+nothing. An order then gets ``exp_error``, an increase is treated as finding
+no position way, a host read or snapshot answers status 4 and a release
 changes nothing. A host write is the exception, because it takes the first
 such way (bank 0 first, then the lowest way) and so clears the marker.
 

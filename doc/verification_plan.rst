@@ -438,6 +438,14 @@ table of tests says.
    * - ``position_forward_from_x1``, ``position_forward_from_write``
      - ``ptr_exp_checker``
      - The same two cases in the position pipeline, in either bank
+   * - ``position_corrected_write``
+     - ``ptr_exp_checker``
+     - A position op writes its chosen way back as read, because its read
+       corrected or poisoned it
+   * - ``position_forward_marker``, ``position_blocked_key``
+     - ``ptr_exp_checker``
+     - A position op takes a way as an unknown-key marker from an op ahead,
+       and a key is not found while a candidate key word is unreadable
    * - ``replace_below_executed``
      - ``ptr_ord_checker``
      - A replace is refused because its new total is below the executed
@@ -679,7 +687,8 @@ way.
        increase 2 cycles before, 2 after or 4 after the order's ``c12``.
        Only the two ways may change, a key word must read back corrected,
        every value must match the model, and ``CNT_ECC_SINGLE`` must rise by
-       exactly one per error with no fault
+       one per error with no fault. The key word error read by the fill's
+       increase before the order rewrites the way counts twice
    * - ``position_double_neighbours[min]``
      - A double-bit error in the open buy word of one position of a shared
        set, read by an order on it while a fill on the other account's
@@ -692,8 +701,10 @@ way.
      - A single-bit error in the key word of one position of a shared set,
        planted 30 cycles before the scrubber's rewrite of that set, while a
        fill on the other position increases from 14 cycles before to 2
-       cycles after the rewrite. Only the filled way may change and
-       ``CNT_ECC_SINGLE`` must rise by exactly one
+       cycles after the rewrite. Only the filled way may change.
+       ``CNT_ECC_SINGLE`` must rise by two when the increase issues before
+       the scrub op, which leaves the word for the scrubber, and by one
+       otherwise
    * - ``exposure_single_neighbours[min]``
      - Seven acknowledged sells rest on one account. Six single-bit errors
        are planted in the low or high word of its executed sell or open
@@ -729,12 +740,15 @@ way.
        4 cycles after the ``TBL_CMD`` write of a host write to one of them,
        including a write of zero quantities that frees the way and a write
        that places it again. Both positions must read back as written or as
-       they were, every error left in place must read back corrected, and
-       ``CNT_ECC_SINGLE`` must rise by exactly one for an error planted
-       before the command in the other position, and by at most one
-       otherwise, because the write of the set overwrites a flip made after
-       its read. A position invalidate completes with bad command, changes
-       nothing and leaves the error to the scrubber, which counts it once
+       they were, and every error left in place must read back corrected.
+       An error in the other position's key word is counted by the write
+       when the write reads it and again by the scrubber, so
+       ``CNT_ECC_SINGLE`` rises by two for one planted before the command
+       and by one or two otherwise. An error in the other position's data
+       words is counted once, and one in the written position at most once,
+       because the write overwrites a flip made after its read. A position
+       invalidate completes with bad command, changes nothing and leaves the
+       error to the scrubber, which counts it once
 
 Coverage
 --------

@@ -16,6 +16,7 @@ rtl/ptr_ref.v
 rtl/ptr_chk_throttle.v
 rtl/ptr_chk.v
 rtl/ptr_exp_exposure.v
+rtl/ptr_exp_position_keys.v
 rtl/ptr_exp_position.v
 rtl/ptr_exp.v
 rtl/ptr_ord_hash.v

@@ -75,6 +75,7 @@ module ptr_exp_position #(
   // Data words of one way, still encoded
   localparam DATA_WORDS = WAY_WORDS - 1;
   localparam DATA_CODE_W = DATA_WORDS * `PTR_CODE_W;
+  localparam WAY_CODE_W = WAY_WORDS * `PTR_CODE_W;
 
   // Scrub walk: the four ways of bank 0, then of bank 1, at each set
   localparam STEP_W = 3;
@@ -210,16 +211,7 @@ module ptr_exp_position #(
   reg [BANKS*SET_W-1:0] re_set_reg;
   reg [STEP_W-1:0] re_step_reg;
 
-  // Key words as read, one bit per way, and the data way still encoded
-  reg [ALL_WAYS-1:0] d_match_reg;
-  reg [ALL_WAYS-1:0] d_occupied_reg;
-  reg [ALL_WAYS-1:0] d_unknown_reg;
-  reg [ALL_WAYS-1:0] d_bad_reg;
-  reg [ALL_WAYS-1:0] d_key_single_reg;
-  reg [ALL_WAYS-1:0] d_select_reg;
-  reg d_select_marked_reg;
-  reg [KEY_W-1:0] d_key_reg;
-  reg [DATA_CODE_W-1:0] d_code_reg;
+  // Forwarding matches
   reg [BANKS-1:0] forward_x2_reg;
   reg [BANKS-1:0] forward_write_reg;
 
@@ -282,19 +274,21 @@ module ptr_exp_position #(
   wire [ALL_WAYS-1:0] ram_we;
   wire [BANKS*RAM_W-1:0] ram_rdata;
   wire [BANKS*RAM_W-1:0] ram_wdata;
-  wire [WAY_WORDS*`PTR_CODE_W-1:0] write_code;
+  wire [WAY_CODE_W-1:0] write_code;
   wire [`PTR_CODE_W-1:0] marker_code;
+  wire [WAY_CODE_W-1:0] marker_way;
   wire [WAY_W-1:0] write_way;
 
   wire [KEY_MATCH_W-1:0] lookup_key;
-  wire [ALL_WAYS*KEY_W-1:0] read_keys;
-  wire [ALL_WAYS-1:0] read_match;
-  wire [ALL_WAYS-1:0] read_occupied;
-  wire [ALL_WAYS-1:0] read_unknown;
-  wire [ALL_WAYS-1:0] read_bad;
-  wire [ALL_WAYS-1:0] read_marked;
-  wire [ALL_WAYS-1:0] read_key_single;
-  wire [ALL_WAYS-1:0] read_select;
+  wire [ALL_WAYS-1:0] key_match;
+  wire [ALL_WAYS-1:0] key_occupied;
+  wire [ALL_WAYS-1:0] key_unknown;
+  wire [ALL_WAYS-1:0] key_bad;
+  wire [ALL_WAYS-1:0] key_single;
+  wire [ALL_WAYS-1:0] data_select;
+  wire data_marked;
+  wire [KEY_W-1:0] data_key;
+  wire [DATA_CODE_W-1:0] data_code;
 
   wire [FIELDS_W-1:0] data_fields;
   wire [DATA_WORDS-1:0] data_single;
@@ -453,17 +447,23 @@ module ptr_exp_position #(
         assign mark = {CHECK_W{1'b0}};
       end
 
-      assign write_code[word*`PTR_CODE_W+:`PTR_CODE_W] = {code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]};
+      assign write_code[word*`PTR_CODE_W+:`PTR_CODE_W] = {
+        code[`PTR_CODE_W-1:`PTR_WORD_W] ^ mark, code[`PTR_WORD_W-1:0]
+      };
     end
   endgenerate
 
-  // Build the marker key word
+  // Build the marker way
   ptr_secded_enc u_marker_enc (
       .data(MARKER_KEY),
       .code(marker_code)
   );
 
-  // Look up the key in every key word as read
+  assign marker_way = {
+    {DATA_CODE_W{1'b0}}, marker_code[`PTR_CODE_W-1:`PTR_WORD_W] ^ POISON_SYNDROME, marker_code[`PTR_WORD_W-1:0]
+  };
+
+  // Form the key that the op looks up
   assign lookup_key = {
     {(KEY_INSTR_W - INSTR_W) {1'b0}},
     re_instrument_reg,
@@ -471,49 +471,35 @@ module ptr_exp_position #(
     re_account_reg
   };
 
+  // Write the chosen way, the marker or the sweep
   generate
     for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_way
-      localparam RAM_BASE = way * WAY_WORDS * `PTR_CODE_W;
-      localparam [STEP_W-1:0] STEP = way;
-
-      wire [KEY_W-1:0] key;
-      wire key_single;
-      wire key_double;
-
-      // Only the check bits of the recoded key word are used.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`PTR_CODE_W-1:0] key_recode;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      // Write the chosen way, the marker or the sweep
-      assign ram_wdata[RAM_BASE+:WAY_WORDS*`PTR_CODE_W] = (init_done_reg && w_mark_reg[way]) ?
-          {{DATA_CODE_W{1'b0}}, marker_code[`PTR_CODE_W-1:`PTR_WORD_W] ^ POISON_SYNDROME, marker_code[`PTR_WORD_W-1:0]} :
-          write_code;
-
-      ptr_secded_dec u_key_dec (
-          .code(ram_rdata[RAM_BASE+:`PTR_CODE_W]),
-          .data(key),
-          .single_error(key_single),
-          .double_error(key_double)
-      );
-
-      ptr_secded_enc u_key_recode (
-          .data(ram_rdata[RAM_BASE+:`PTR_WORD_W]),
-          .code(key_recode)
-      );
-
-      assign read_keys[way*KEY_W+:KEY_W] = key;
-      assign read_marked[way] = (key_recode[`PTR_CODE_W-1:`PTR_WORD_W] ^
-                                 ram_rdata[RAM_BASE+`PTR_WORD_W+:CHECK_W]) == POISON_SYNDROME;
-      assign read_bad[way] = key_double && !read_marked[way];
-      assign read_unknown[way] = read_bad[way] || (read_marked[way] && key[KEY_UNKNOWN_BIT]);
-      assign read_occupied[way] = key[KEY_VALID_BIT] || read_marked[way] || read_bad[way];
-      assign read_key_single[way] = key_single;
-      assign read_match[way] = re_keyed_reg && !read_unknown[way] && key[KEY_VALID_BIT] &&
-          (key[KEY_MATCH_W-1:0] == lookup_key);
-      assign read_select[way] = re_keyed_reg ? read_match[way] : (re_step_reg == STEP);
+      assign ram_wdata[way*WAY_CODE_W+:WAY_CODE_W] = (init_done_reg && w_mark_reg[way]) ? marker_way : write_code;
     end
   endgenerate
+
+  // Read the key words of both sets
+  ptr_exp_position_keys #(
+      .ALL_WAYS(ALL_WAYS),
+      .WAY_WORDS(WAY_WORDS),
+      .KEY_MATCH_W(KEY_MATCH_W),
+      .STEP_W(STEP_W)
+  ) u_keys (
+      .clk(clk),
+      .ram_rdata(ram_rdata),
+      .keyed(re_keyed_reg),
+      .lookup_key(lookup_key),
+      .step(re_step_reg),
+      .key_match(key_match),
+      .key_occupied(key_occupied),
+      .key_unknown(key_unknown),
+      .key_bad(key_bad),
+      .key_single(key_single),
+      .data_select(data_select),
+      .data_marked(data_marked),
+      .data_key(data_key),
+      .data_code(data_code)
+  );
 
   // Advance stage valids
   always @(posedge clk) begin
@@ -568,44 +554,11 @@ module ptr_exp_position #(
     end
   endgenerate
 
-  // Select the data way as read
-  reg [DATA_CODE_W-1:0] select_code;
-  reg [KEY_W-1:0] select_key;
-  reg select_marked;
-  integer select_index;
-
-  always @(*) begin
-    select_code = {DATA_CODE_W{1'b0}};
-    select_key = {KEY_W{1'b0}};
-    select_marked = 1'b0;
-    for (select_index = 0; select_index < ALL_WAYS; select_index = select_index + 1) begin
-      if (read_select[select_index]) begin
-        select_code = select_code | ram_rdata[select_index*WAY_WORDS*`PTR_CODE_W+`PTR_CODE_W+:DATA_CODE_W];
-        select_key = select_key | read_keys[select_index*KEY_W+:KEY_W];
-        select_marked = select_marked | read_marked[select_index];
-      end
-    end
-  end
-
-  // Register the key results and the data way in every cycle
-  // Only the merge reads them.
-  always @(posedge clk) begin
-    d_code_reg <= select_code;
-    d_key_reg <= select_key;
-    d_select_marked_reg <= select_marked;
-    d_match_reg <= read_match;
-    d_occupied_reg <= read_occupied;
-    d_unknown_reg <= read_unknown;
-    d_bad_reg <= read_bad;
-    d_key_single_reg <= read_key_single;
-    d_select_reg <= read_select;
-  end
-
   // Decode the data way
   generate
     for (word = 0; word < DATA_WORDS; word = word + 1) begin : g_data
       ptr_secded_dec u_dec (
-          .code(d_code_reg[word*`PTR_CODE_W+:`PTR_CODE_W]),
+          .code(data_code[word*`PTR_CODE_W+:`PTR_CODE_W]),
           .data(data_fields[word*`PTR_WORD_W+:`PTR_WORD_W]),
           .single_error(data_single[word]),
           .double_error(data_double[word])
@@ -639,11 +592,11 @@ module ptr_exp_position #(
   generate
     for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
       assign way_hit[way] = re_keyed_reg && (forward_new[way] ? new_match :
-          (forward_written[way] ? held_match : (!forward_marked[way] && d_match_reg[way])));
+          (forward_written[way] ? held_match : (!forward_marked[way] && key_match[way])));
       assign way_occupied[way] = forward_new[way] ? new_occupied :
-          (forward_written[way] ? held_occupied : (forward_marked[way] || d_occupied_reg[way]));
+          (forward_written[way] ? held_occupied : (forward_marked[way] || key_occupied[way]));
       assign way_unknown[way] = forward_new[way] ? new_way[KEY_UNKNOWN_BIT] :
-          (forward_written[way] ? w_new_reg[KEY_UNKNOWN_BIT] : (forward_marked[way] || d_unknown_reg[way]));
+          (forward_written[way] ? w_new_reg[KEY_UNKNOWN_BIT] : (forward_marked[way] || key_unknown[way]));
     end
   endgenerate
 
@@ -667,23 +620,23 @@ module ptr_exp_position #(
   assign lookup_blocked = !lookup_found && (|way_unknown);
   assign take_unknown = merged_host_write && lookup_blocked;
   assign lookup_room = lookup_found || take_unknown || (!lookup_full && !lookup_blocked);
-  assign target_way = !re_keyed_reg ? d_select_reg :
+  assign target_way = !re_keyed_reg ? data_select :
       (lookup_found ? hit_first : (take_unknown ? unknown_first : alloc_way));
 
   // Select the fields of the target way, zero for a new key
   // A key found in a way that no op ahead writes was found by the read, so
   // the data way read is the hit way.
-  assign data_used = |(d_select_reg & target_way & from_sram);
-  assign select_bad = |(d_select_reg & d_bad_reg);
-  assign select_owned = d_key_reg[KEY_VALID_BIT] && !(|(d_select_reg & d_unknown_reg));
+  assign data_used = |(data_select & target_way & from_sram);
+  assign select_bad = |(data_select & key_bad);
+  assign select_owned = data_key[KEY_VALID_BIT] && !(|(data_select & key_unknown));
   assign lookup_target = (|(target_way & forward_new)) ? new_way[KEY_W+:FIELDS_W] :
       ((|(target_way & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] :
       (data_used ? data_fields : {FIELDS_W{1'b0}}));
   assign lookup_target_poison = (|(target_way & forward_new)) ? new_way[POISON_BIT] :
       ((|(target_way & forward_written)) ? w_new_reg[POISON_BIT] :
-      (data_used && (d_select_marked_reg || select_bad || (select_owned && (|data_double)))));
+      (data_used && (data_marked || select_bad || (select_owned && (|data_double)))));
   assign lookup_dirty = data_used && !select_bad &&
-      ((|(d_select_reg & d_key_single_reg)) || (|data_single) || (|data_double));
+      ((|(data_select & key_single)) || (|data_single) || (|data_double));
 
   // Form the signed delta of the op
   assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
@@ -694,12 +647,12 @@ module ptr_exp_position #(
   // Only a reported key word is marked. Any other bad key word keeps
   // failing ops closed until a later op or scrub reports it.
   assign data_report = data_used && !select_bad && (|data_double);
-  assign bad_ways = d_bad_reg & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : d_select_reg);
+  assign bad_ways = key_bad & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
   assign bad_first = bad_ways & (~bad_ways + 1'b1);
   assign mark_way = data_report ? {ALL_WAYS{1'b0}} : bad_first;
 
   // Count the corrected words the op uses
-  assign single_ways = d_key_single_reg & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : d_select_reg);
+  assign single_ways = key_single & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
   assign single_first = single_ways & (~single_ways + 1'b1);
   assign data_single_used = data_used && !select_bad;
   assign data_single_counted = data_single_used && (|data_single);
@@ -726,7 +679,7 @@ module ptr_exp_position #(
       x_room_reg <= lookup_room;
       x_blocked_reg <= lookup_blocked;
       x_dirty_reg <= lookup_dirty;
-      x_key_reg <= d_key_reg;
+      x_key_reg <= data_key;
       x_target_reg <= lookup_target;
       x_target_poison_reg <= lookup_target_poison;
     end
@@ -744,13 +697,13 @@ module ptr_exp_position #(
 
   always @(*) begin
     if (data_report) begin
-      report_way = d_select_reg;
+      report_way = data_select;
       report_owned = select_owned;
     end else if (|bad_ways) begin
       report_way = bad_first;
       report_owned = 1'b0;
-    end else if (data_single_counted || (|(single_ways & d_select_reg))) begin
-      report_way = d_select_reg;
+    end else if (data_single_counted || (|(single_ways & data_select))) begin
+      report_way = data_select;
       report_owned = select_owned;
     end else begin
       report_way = single_first;
@@ -758,7 +711,7 @@ module ptr_exp_position #(
     end
     report_global = (data_report || (|bad_ways)) && !report_owned;
     report_entry = {
-      {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, d_key_reg[`PTR_ACCOUNT_W+:INSTR_W]
+      {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, data_key[`PTR_ACCOUNT_W+:INSTR_W]
     };
     for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
       if (report_way[report_index] && !report_owned) begin
@@ -784,7 +737,7 @@ module ptr_exp_position #(
         fault_ecc_reg[`PTR_FAULT_CAUSE] <= (data_report || (|bad_ways)) ? `PTR_CAUSE_ECC_DOUBLE :
             `PTR_CAUSE_ECC_SINGLE;
         fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
-        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_owned ? d_key_reg[`PTR_ACCOUNT_W-1:0] :
+        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_owned ? data_key[`PTR_ACCOUNT_W-1:0] :
             {`PTR_ACCOUNT_W{1'b0}};
         fault_ecc_reg[`PTR_FAULT_ENTRY] <= report_entry;
       end

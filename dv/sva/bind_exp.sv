@@ -60,7 +60,7 @@ bind ptr_exp ptr_exp_checker #(
     .position_way_hit(u_position.way_hit),
     .position_way_occupied(u_position.way_occupied),
     .position_way_unknown(u_position.way_unknown),
-    .position_new_bad(u_position.d_bad_reg & u_position.from_sram),
+    .position_new_bad(u_position.key_bad & u_position.from_sram),
     .position_data_double(u_position.data_used && (|u_position.data_double)),
     .position_blocked(u_position.lookup_blocked),
     .position_set(u_position.x_set_reg),

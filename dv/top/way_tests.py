@@ -658,7 +658,7 @@ async def position_scrub_neighbours(dut):
         # Check that only the neighbour's way changed and the error was counted
         frame = tb.epoch.feedback[-1]
         increase = increase_cycle(tb, frame)
-        plan.count(fixed, "CNT_ECC_SINGLE", 2 if increase < fixed - 11 else 1)
+        plan.count(fixed, "CNT_ECC_SINGLE", 2 if increase < fixed - 5 else 1)
         after = position_image(tb, backdoor)
         ways = changed_position_ways(before, after)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
@@ -666,8 +666,8 @@ async def position_scrub_neighbours(dut):
                     "(rewrite %+d); ways changed %s; CNT_ECC_SINGLE rose by %d", visit, fixed,
                     scrub_label(fixed, visit), increase, increase - visit, ways, rises[-1])
         # Count the error again when the increase reads it before the scrub op does. The scrub op issues
-        # 11 cycles before its rewrite is seen here, and the increase leaves the target's way as it is.
-        reads = 2 if increase < fixed - 11 else 1
+        # five cycles before its rewrite is seen here, and the increase leaves the target's way as it is.
+        reads = 2 if increase < fixed - 5 else 1
         checks.expect(ways == [places[neighbour]], f"fill at rewrite {offset:+d}: position ways {ways} changed, "
                       "expected only the neighbour's")
         checks.expect(rises[-1] == reads, f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}, "

@@ -14,6 +14,7 @@ SOURCES = [
     RTL / "ptr_ram.v",
     RTL / "ptr_ram_ways.v",
     RTL / "ptr_exp_exposure.v",
+    RTL / "ptr_exp_position_keys.v",
     RTL / "ptr_exp_position.v",
     RTL / "ptr_exp.v",
     DV / "sva" / "ptr_exp_checker.sv",

@@ -221,13 +221,14 @@ been measured again.
   40,000 cells at the minimum sizes (the flow's `synth` step of each unit
   alone, `DESIGN_NAME=ptr_exp` or `ptr_ord`) and have not been laid out.
   They were 66,162 and 74,899 cells before the changes below. The position
-  table of `ptr_exp` now keeps each way in its own RAM, writes only the
-  ways an op changed or corrected, and forwards single ways. What is left
-  of it is needed while every word of both sets is checked, counted and
-  written back by every op: 56 decoders (about 13,300 cells), 56 write
-  encoders (about 4,000) and four copies of both sets that carry the words
-  as read to the write cycle (7,200 flops). The exposure table is about
-  14,000 cells. In `ptr_ord`, every key word now has its own write enable
+  table of `ptr_exp` has since been changed to decode the eight key words
+  and one way's data words per op, and to write only the way an op hits or
+  allocates, so it now has 14 decoders and 7 write encoders and carries no
+  copy of the sets. The flow has not measured that revision. A generic
+  Yosys synthesis of `ptr_exp` alone at the minimum sizes
+  (`synth -flatten`, macros as black boxes) gives 32,252 cells, against
+  55,178 for the revision before it. The exposure table is about 14,000
+  cells. In `ptr_ord`, every key word now has its own write enable
   and a record keeps per-way search state rather than whole buckets, but
   each of the five records still holds the 816 field bits of the words its
   lookup may have corrected, because a corrected word goes back whole when
@@ -305,7 +306,9 @@ been measured again.
   is marked as an expected failure for this: a duplicate new order and a
   partial fill on one bucket, matched 2 cycles after and 2 cycles before
   the order's `c12`, add 2 for each error. The position table counts the
-  same pattern once (`position_single_neighbours`).
+  same pattern once for a word of the way that the first op rewrites, and
+  by design counts a key word of another way again for every op that reads
+  it before the scrubber rewrites it (`position_single_neighbours`).
 - The error log gives the bank and bucket of an order-key error but not its
   way, so the host must know which way to clear, and clearing a good way
   deletes its order.
