@@ -246,7 +246,8 @@ Order op (``ptr_chk`` to ``ptr_exp`` and ``ptr_ord``)
 side at most ``op_credit_thr``; ``exp_position_ok`` is, for a buy, executed
 net + open buy at most ``op_position_thr``, for a sell open sell − executed
 net at most ``op_position_thr``; ``exp_full`` is no position way for a new
-key; ``exp_error`` is a poisoned exposure or position value. Cancels make no
+key; ``exp_error`` is a poisoned exposure or position value, or a key not found
+while a candidate position way's key is unreadable. Cancels make no
 exposure change and report ok.
 
 ``ptr_ord`` answers in ``c15`` with ``ord_status`` (ok, duplicate, unknown,
@@ -493,29 +494,80 @@ cancel-ack's kind byte now tells the two apart. It leaves out sequence
 numbers, fills at a price other than the order's, and more than one key.
 
 The position table keeps each way of a bank in its own ``ptr_ram`` under one
-``ptr_ram_ways``, so that a write touches only the ways that must change.
-An op writes its target way when it applies, and every other way whose read
-corrected a word or found a new uncorrectable one, with the value as read.
-Every way it leaves alone already holds what a full write-back would store.
-The merge therefore forwards single ways rather than whole sets. The key
-words and poison of every way come from the SRAM set, except the target way
-of the op at X2 when that op applies, and the target way that the op four
-cycles older has just written, which both come from that op's new way. Only
-the SRAM fields go through the wide select of the hit way, and a hit on a
-forwarded way takes that way's fields. Three copies without enables carry
-the SRAM sets from the merge to the write cycle. The new way is held from X2
-until the merge of the op four cycles younger. The init sweep writes the
-new-way path into every way with its data cleared.
+``ptr_ram_ways``, so that a write touches only the ways that must change. An
+op decodes the key word of each of its eight candidate ways and the data
+words of one way only. In the read-data cycle ``A+1``
+``ptr_exp_position_keys`` decodes the eight key words, compares each with
+the op's key and sorts it as clean, corrected, newly uncorrectable, stored
+poison with a readable key, or the unknown-key marker. It then picks the
+op's data way, which is the way whose SRAM key matches (or, for a scrub op,
+the way the walk names), and passes that way's six data words on still
+encoded. Six decoders correct them in ``A+2``. A free way that an op
+allocates is never decoded, because the op writes it whole.
 
-A corrected way is written in the op's own write cycle, at the address of
-its own set, so it never meets another op's update. It is skipped when
-one of the two ops ahead has written that way since the read, because the
-SRAM then holds the newer value. The checker asserts that every corrected
-way written matches the value that the last op left
-(``position_clean_write_current``). A bit flip that lands between an op's
-read and its write on the same set stays in the SRAM unless that op writes
-the way, and the next read of the set corrects and counts it. The Murphi
-model forwards whole entries, so it does not cover this scheme.
+The unknown-key marker is stored poison whose key word holds only the valid
+bit and bit 30, and it is written with zero data words. It stands for a key
+that can no longer be read. A marker or a newly uncorrectable key word is
+occupied, never hits and names no owner. When such a way is among the eight
+and the op's key is not found elsewhere, the op fails closed and allocates
+nothing. An order then gets ``exp_error``, an increase is treated as finding
+no position way, a host read or snapshot answers status 4 and a release
+changes nothing. A host write is the exception, because it takes the first
+such way (bank 0 first, then the lowest way) and so clears the marker.
+
+In ``A+2`` the op also merges the ops issued two cycles earlier (at X2) and
+four cycles earlier (just written). Each keeps a forwarding record from X2
+until that merge. The record holds the op's sets, its chosen way and
+whether it writes it, the new way (key, valid bit, poison and fields) and
+the one way it marks. A way that one of them writes takes its match,
+occupancy, poison and fields from the record, the younger op first. A way
+that one of them marks takes the marker state. Neither kind is counted,
+reported or written back by the younger op. Every other way keeps what the
+op's own read found. With no hit, the op allocates the first free way of
+the less loaded bank, bank 0 on a tie.
+
+At X2 the op names its chosen way, which is the hit, the allocated way or
+the scrub way. It writes that way when it applies, or when its own read of
+that way corrected a word or found an uncorrectable data word, and then
+with the value as read. It writes the marker into at most one way, the
+newly uncorrectable key word that it reports. One set of seven encoders
+makes the chosen way's code words in the write cycle, and the marker is a
+constant. No copy of the sets is carried, because the new way is held from
+X2 until the merge of the op four cycles younger. The init sweep writes the
+new-way path, cleared, into every way.
+
+An op counts the corrected words that it reads from SRAM and uses. These
+are the key words of the ways that no op ahead writes or marks, and the
+data words of its data way when no op ahead writes it. A corrected key word
+of a way the op does not write stays in the SRAM and is counted again by
+the next op, until the scrubber or a write of its way rewrites it. An op
+reports one uncorrectable word at most. An uncorrectable data word of its
+data way comes first, with the way's owner, or with the global bit when the
+way is free or a marker. A newly uncorrectable key word comes next, with
+the global bit and its place, and is written as the marker. Any other
+uncorrectable key word is left as it is and still fails ops closed, and the
+next op that reads it reports it.
+
+A scrub op reads one way, and the walk steps through the four ways of bank
+0 and then of bank 1 at each set. A pass takes 16,384 ops at the default
+sizes, which is 262,144 cycles at one op every 16 cycles, a quarter of
+2^20. The scrub op uses that way's seven words and ignores the other seven
+key words. It corrects and writes back a single-bit error, writes a valid
+way with an uncorrectable data word as stored poison, writes a free way or
+a marker with an uncorrectable data word clean (the marker stays a marker),
+and writes a newly uncorrectable key word as the marker.
+
+A single-bit error on top of stored poison gives a syndrome of weight 4
+or 6, which the decoder can't tell from a double-bit error in a clean word.
+Such a key word is treated as newly uncorrectable, so a poisoned way loses
+its key and becomes a marker, and a marker is reported again.
+
+The checker follows the ways of the first sets in a shadow model. It
+asserts that the merged view of every op matches the model
+(``position_forwarding``), that no way other than the chosen way and the
+marked way is written (``position_write_chosen_only``), and that a way
+written as read holds the value that the last op left
+(``position_clean_write_current``).
 
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
@@ -747,7 +799,8 @@ default sizes stays far inside 2^20 cycles under full traffic.
    * - Inbound, feedback, exchange and client sequence; throttle
      - One entry every 64 cycles or less
    * - Exposure, position
-     - One op per table every 16 cycles, in spare op slots
+     - One op per table every 16 cycles, in spare op slots; a position
+       scrub op reads one way
    * - Order data and key buckets
      - The walker, in spare op slots
    * - Free-slot list, age queue

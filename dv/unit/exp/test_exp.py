@@ -14,6 +14,7 @@ SOURCES = [
     RTL / "ptr_ram.v",
     RTL / "ptr_ram_ways.v",
     RTL / "ptr_exp_exposure.v",
+    RTL / "ptr_exp_position_keys.v",
     RTL / "ptr_exp_position.v",
     RTL / "ptr_exp.v",
     DV / "sva" / "ptr_exp_checker.sv",
@@ -36,6 +37,9 @@ SMALL_TESTS = [
     "exp_host_ops",
     "exp_scrub_pass",
     "exp_reset_in_traffic",
+    "exp_position_adjacent_allocs",
+    "exp_position_hit_allocated",
+    "exp_position_single_beside_double",
 ]
 
 
