@@ -238,6 +238,7 @@ module ptr_ord #(
   wire [AGE_PTR_W-1:0] age_push_index;
   wire age_mark_valid;
   wire [AGE_PTR_W-1:0] age_mark_index;
+  wire [SLOT_W-1:0] age_mark_slot;
   wire expire_valid;
   wire [SLOT_W-1:0] expire_slot;
   wire [AGE_PTR_W-1:0] expire_index;
@@ -750,6 +751,7 @@ module ptr_ord #(
       .age_push_slot(age_push_slot),
       .age_mark_valid(age_mark_valid),
       .age_mark_index(age_mark_index),
+      .age_mark_slot(age_mark_slot),
       .walk_done(walk_done),
       .walk_open(walk_open),
       .walk_poison(walk_poison),
@@ -822,6 +824,7 @@ module ptr_ord #(
       .push_index(age_push_index),
       .mark_valid(age_mark_valid),
       .mark_index(age_mark_index),
+      .mark_slot(age_mark_slot),
       .expire_valid(expire_valid),
       .expire_slot(expire_slot),
       .expire_index(expire_index),

@@ -30,6 +30,7 @@ module ptr_ord_age #(
     // Answer mark at X2
     input wire mark_valid,
     input wire [AGE_PTR_W-1:0] mark_index,
+    input wire [SLOT_W-1:0] mark_slot,
     // Requests dropped unanswered
     output wire expire_valid,
     output wire [SLOT_W-1:0] expire_slot,
@@ -54,6 +55,7 @@ module ptr_ord_age #(
   localparam [STAMP_W-1:0] LONGEST_TIMEOUT = 21'h10_0000;
   // A mark word holds only the answered bit, so an all-ones word is never a request.
   localparam [WORD_W-1:0] LOST_WORD = {WORD_W{1'b1}};
+  localparam [WORD_W-1:0] ANSWERED_WORD = {{(WORD_W - 1) {1'b0}}, 1'b1} << ANSWERED_BIT;
 
   reg [AGE_PTR_W-1:0] tail_reg;
   reg [AGE_PTR_W-1:0] read_reg;
@@ -61,11 +63,15 @@ module ptr_ord_age #(
   reg write_pending_reg;
   reg [ADDR_W-1:0] write_addr_reg;
   reg [WORD_W-1:0] write_word_reg;
-  reg write_push_reg;
   reg [SLOT_W-1:0] write_slot_reg;
   reg inflight_reg;
   reg [AGE_PTR_W-1:0] inflight_index_reg;
   reg inflight_answered_reg;
+  reg [SLOT_W-1:0] mark_slot_reg;
+  reg check_inflight_reg;
+  reg [ADDR_W-1:0] check_addr_reg;
+  reg answer_pending_reg;
+  reg [ADDR_W-1:0] answer_addr_reg;
   reg [STAMP_W-1:0] now_reg;
   reg [1:0] head_valid_reg;
   reg [AGE_PTR_W-1:0] head_index_reg[0:1];
@@ -85,8 +91,16 @@ module ptr_ord_age #(
   wire push_lost;
   wire mark_in_ram;
   wire [1:0] mark_head;
+  wire [1:0] head_marked;
   wire mark_read;
+  wire read_wanted;
   wire ram_read;
+  wire check_read;
+  wire answer_ok;
+  wire answer_write;
+  wire inflight_marked;
+  wire owner_write;
+  wire [ADDR_W-1:0] owner_write_addr;
   wire ram_en;
   wire [1:0] ram_we;
   wire [ADDR_W-1:0] ram_addr;
@@ -142,22 +156,39 @@ module ptr_ord_age #(
   assign mark_head[1] = mark_valid && head_valid_reg[1] && (head_index_reg[1] == mark_index);
   assign mark_read = mark_valid && ram_read && (read_reg == mark_index);
 
-  // Read ahead in read cycles and write in write cycles
-  assign head_count = {1'b0, head_valid_reg[0]} + {1'b0, head_valid_reg[1]};
-  assign ram_read = !init_write && read_cycle && (read_reg != tail_reg) && (head_count < 2'd2);
+  // Take a mark only for the request of the answering slot
+  // An index in the order entry outlives a request dropped by a write of 0 to
+  // the timeout, and the queue later hands it to a newer request. The slot
+  // tells the two apart.
+  assign head_marked[0] = mark_head[0] && (head_slot_reg[0] == mark_slot);
+  assign head_marked[1] = mark_head[1] && (head_slot_reg[1] == mark_slot);
 
-  assign ram_idle = !init_write && !ram_read && !write_pending_reg;
+  // Read ahead in read cycles the marks leave free
+  // A mark of a word still in the RAM reads its slot in the mark's own read
+  // cycle, and the answered word goes in the next read cycle, or in the write
+  // cycle after it when another mark takes that read cycle. So no read ahead
+  // passes a word between its slot read and its write.
+  assign head_count = {1'b0, head_valid_reg[0]} + {1'b0, head_valid_reg[1]};
+  assign read_wanted = !init_write && read_cycle && (read_reg != tail_reg) && (head_count < 2'd2);
+  assign ram_read = read_wanted && !answer_pending_reg && (!mark_in_ram || (mark_index == read_reg));
+  assign check_read = enabled && mark_in_ram && !mark_read;
+  assign answer_write = enabled && answer_pending_reg && !check_read && !write_pending_reg && !init_write;
+
+  assign ram_idle = !init_write && !ram_read && !write_pending_reg && !check_read && !answer_write;
   assign live_span = tail_reg - read_reg;
 
   // Sweep, read ahead, push, mark or scrub the queue RAM
   // The slot column is written only by the sweep and by pushes, because a
   // mark or a scrub write-back rewrites the request word alone.
-  assign ram_en = init_write || ram_read || write_pending_reg || scrub_read || scrub_write;
-  assign ram_we[0] = init_write || write_pending_reg || scrub_write;
-  assign ram_we[1] = init_write || (write_pending_reg && write_push_reg);
+  assign ram_en = init_write || ram_read || write_pending_reg || check_read || answer_write || scrub_read ||
+      scrub_write;
+  assign ram_we[0] = init_write || write_pending_reg || answer_write || scrub_write;
+  assign ram_we[1] = init_write || write_pending_reg;
   assign ram_addr = init_write ? init_index : write_pending_reg ? write_addr_reg :
-      ram_read ? read_reg[ADDR_W-1:0] : scrub_index;
-  assign write_word = init_write ? {WORD_W{1'b0}} : scrub_write ? scrub_word : write_word_reg;
+      check_read ? mark_index[ADDR_W-1:0] : answer_write ? answer_addr_reg : ram_read ? read_reg[ADDR_W-1:0] :
+      scrub_index;
+  assign write_word = init_write ? {WORD_W{1'b0}} : write_pending_reg ? write_word_reg :
+      answer_write ? ANSWERED_WORD : scrub_word;
   assign slot_word = init_write ? {WORD_W{1'b0}} : {{(WORD_W - SLOT_W) {1'b0}}, write_slot_reg};
 
   ptr_secded_enc u_enc (
@@ -199,6 +230,10 @@ module ptr_ord_age #(
 
   assign read_slot = read_slot_word[SLOT_W-1:0];
 
+  // Tell the scrubber of every owner write
+  assign owner_write = write_pending_reg || answer_write;
+  assign owner_write_addr = write_pending_reg ? write_addr_reg : answer_addr_reg;
+
   // Scrub in cycles the queue leaves idle
   ptr_ord_scrub #(
       .ADDR_W(ADDR_W)
@@ -209,8 +244,8 @@ module ptr_ord_age #(
       .ram_idle(ram_idle),
       .read_access(ram_read),
       .read_addr(read_reg[ADDR_W-1:0]),
-      .write_access(write_pending_reg),
-      .write_addr(write_addr_reg),
+      .write_access(owner_write),
+      .write_addr(owner_write_addr),
       .head(read_reg[ADDR_W-1:0]),
       .live_count(live_span),
       .read_word(read_word),
@@ -234,6 +269,10 @@ module ptr_ord_age #(
   assign drop_notice = inflight_reg && (read_double || read_skip) && !read_slot_double;
   assign read_corrected = {inflight_reg && read_slot_single, inflight_reg && read_single};
 
+  // Match the slot read by a mark's read cycle against the mark
+  assign inflight_marked = inflight_answered_reg && (read_slot == mark_slot_reg);
+  assign answer_ok = check_inflight_reg && !read_slot_double && (read_slot == mark_slot_reg);
+
   // Register the stamp bits of now
   // The now port arrives late, so the age is taken from the registered copy.
   // Resetting it to all ones keeps it exactly one count behind now after reset.
@@ -251,7 +290,7 @@ module ptr_ord_age #(
   assign limit = (age_timeout[31:STAMP_W-1] != {(32 - STAMP_W + 1) {1'b0}}) ? LONGEST_TIMEOUT :
       age_timeout[STAMP_W-1:0];
   assign head_age = now_reg - head_stamp_reg[0];
-  assign head_answered = head_answered_reg[0] || mark_head[0];
+  assign head_answered = head_answered_reg[0] || head_marked[0];
   assign head_expired = (head_age >= limit) && !(&head_age);
 
   // Pop an answered head at once, and an expired one unless a dropped word
@@ -288,7 +327,7 @@ module ptr_ord_age #(
       inflight_reg <= 1'b0;
       inflight_answered_reg <= 1'b0;
     end else begin
-      write_pending_reg <= push || mark_in_ram;
+      write_pending_reg <= push;
       inflight_answered_reg <= mark_read;
       if (push) begin
         tail_reg <= tail_reg + 1'b1;
@@ -319,13 +358,37 @@ module ptr_ord_age #(
       write_word_reg <= {WORD_W{1'b0}};
       write_word_reg[STAMP_W-1:0] <= now[STAMP_W-1:0];
       write_word_reg[ACCOUNT_LSB+:SESSION_W] <= push_account;
-      write_push_reg <= 1'b1;
       write_slot_reg <= push_slot;
-    end else if (mark_in_ram) begin
-      write_addr_reg <= mark_index[ADDR_W-1:0];
-      write_word_reg <= {WORD_W{1'b0}};
-      write_word_reg[ANSWERED_BIT] <= 1'b1;
-      write_push_reg <= 1'b0;
+    end
+  end
+
+  // Hold a checked mark until its write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_inflight_reg <= 1'b0;
+      answer_pending_reg <= 1'b0;
+    end else if (!enabled) begin
+      check_inflight_reg <= 1'b0;
+      answer_pending_reg <= 1'b0;
+    end else begin
+      check_inflight_reg <= check_read;
+      if (answer_ok) begin
+        answer_pending_reg <= 1'b1;
+      end else if (answer_write) begin
+        answer_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mark_valid) begin
+      mark_slot_reg <= mark_slot;
+    end
+    if (check_read) begin
+      check_addr_reg <= mark_index[ADDR_W-1:0];
+    end
+    if (answer_ok) begin
+      answer_addr_reg <= check_addr_reg;
     end
   end
 
@@ -338,14 +401,14 @@ module ptr_ord_age #(
       head_valid_reg <= 2'b00;
       head_answered_reg <= 2'b00;
     end else begin
-      head_answered_reg <= head_answered_reg | mark_head;
+      head_answered_reg <= head_answered_reg | head_marked;
       if (pop) begin
         head_valid_reg[0] <= head_valid_reg[1];
         head_index_reg[0] <= head_index_reg[1];
         head_stamp_reg[0] <= head_stamp_reg[1];
         head_account_reg[0] <= head_account_reg[1];
         head_slot_reg[0] <= head_slot_reg[1];
-        head_answered_reg[0] <= head_answered_reg[1] || mark_head[1];
+        head_answered_reg[0] <= head_answered_reg[1] || head_marked[1];
         head_valid_reg[1] <= 1'b0;
       end
       if (arrive) begin
@@ -355,14 +418,14 @@ module ptr_ord_age #(
           head_stamp_reg[0] <= read_word[STAMP_W-1:0];
           head_account_reg[0] <= read_word[ACCOUNT_LSB+:SESSION_W];
           head_slot_reg[0] <= read_slot;
-          head_answered_reg[0] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
+          head_answered_reg[0] <= read_word[ANSWERED_BIT] || inflight_marked;
         end else begin
           head_valid_reg[1] <= 1'b1;
           head_index_reg[1] <= inflight_index_reg;
           head_stamp_reg[1] <= read_word[STAMP_W-1:0];
           head_account_reg[1] <= read_word[ACCOUNT_LSB+:SESSION_W];
           head_slot_reg[1] <= read_slot;
-          head_answered_reg[1] <= read_word[ANSWERED_BIT] || inflight_answered_reg;
+          head_answered_reg[1] <= read_word[ANSWERED_BIT] || inflight_marked;
         end
       end
     end

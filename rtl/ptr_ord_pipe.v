@@ -67,6 +67,7 @@ module ptr_ord_pipe #(
     output wire [SLOT_W-1:0] age_push_slot,
     output wire age_mark_valid,
     output wire [AGE_PTR_W-1:0] age_mark_index,
+    output wire [SLOT_W-1:0] age_mark_slot,
     output wire walk_done,
     output wire walk_open,
     output wire walk_poison,
@@ -635,6 +636,7 @@ module ptr_ord_pipe #(
   assign age_push_slot = write_slot;
   assign age_mark_valid = x2_active && mark_age;
   assign age_mark_index = x2_age_index;
+  assign age_mark_slot = x2_target_reg;
   assign walk_done = x2_active && (x2_op == OP_WALK);
   assign walk_poison = x2_walk_poison_reg;
   assign walk_session = x2_state[SESSION_LSB+:SESSION_W];
