@@ -97,6 +97,37 @@ bind ptr_ord ptr_ord_walk_checker #(
     .expire_mark(u_pipe.x2_active && u_pipe.x2_op == 3'd7 && u_pipe.u_update.expire_match)
 );
 
+bind ptr_ord_age ptr_ord_age_checker #(
+    .NUM_ORDERS(NUM_ORDERS),
+    .AGE_PTR_W (AGE_PTR_W),
+    .SLOT_W    (SLOT_W)
+) u_ptr_ord_age_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .read_cycle(read_cycle),
+    .enabled(enabled),
+    .push(push),
+    .push_index(push_index),
+    .push_slot(push_slot),
+    .mark_valid(mark_valid),
+    .mark_index(mark_index),
+    .mark_slot(mark_slot),
+    .read_ptr(read_reg),
+    .tail(tail_reg),
+    .head_valid(head_valid_reg),
+    .head_index0(head_index_reg[0]),
+    .head_index1(head_index_reg[1]),
+    .head_marked(head_marked),
+    .mark_read(mark_read),
+    .inflight_marked(inflight_marked),
+    .inflight_index(inflight_index_reg),
+    .check_read(check_read),
+    .answer_ok(answer_ok),
+    .slot_lost(read_slot_double),
+    .answer_write(answer_write),
+    .answer_addr(answer_addr_reg)
+);
+
 bind ptr_ord_free ptr_free_props #(
     .NUM_ORDERS(NUM_ORDERS),
     .SLOT_W    (SLOT_W)

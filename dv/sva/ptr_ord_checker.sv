@@ -152,6 +152,138 @@ module ptr_ord_checker #(
 
 endmodule
 
+// Age queue mark checker
+module ptr_ord_age_checker #(
+    parameter int NUM_ORDERS = 32768,
+    parameter int AGE_PTR_W = $clog2(NUM_ORDERS),
+    parameter int SLOT_W = $clog2(NUM_ORDERS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic read_cycle,
+    input logic enabled,
+    input logic push,
+    input logic [AGE_PTR_W-1:0] push_index,
+    input logic [SLOT_W-1:0] push_slot,
+    input logic mark_valid,
+    input logic [AGE_PTR_W-1:0] mark_index,
+    input logic [SLOT_W-1:0] mark_slot,
+    input logic [AGE_PTR_W-1:0] read_ptr,
+    input logic [AGE_PTR_W-1:0] tail,
+    input logic [1:0] head_valid,
+    input logic [AGE_PTR_W-1:0] head_index0,
+    input logic [AGE_PTR_W-1:0] head_index1,
+    input logic [1:0] head_marked,
+    input logic mark_read,
+    input logic inflight_marked,
+    input logic [AGE_PTR_W-1:0] inflight_index,
+    input logic check_read,
+    input logic answer_ok,
+    input logic slot_lost,
+    input logic answer_write,
+    input logic [AGE_PTR_W-2:0] answer_addr
+);
+
+  localparam int ADDR_W = AGE_PTR_W - 1;
+
+  logic [SLOT_W-1:0] owner[NUM_ORDERS];
+  logic [3:1] past_valid;
+  logic [AGE_PTR_W-1:0] past_index[3:1];
+  logic [SLOT_W-1:0] past_slot[3:1];
+  logic [1:0] answer_wait;
+  logic [AGE_PTR_W-1:0] written_index;
+  logic [SLOT_W-1:0] written_slot;
+  logic written_valid;
+
+  function automatic logic in_ram(logic [AGE_PTR_W-1:0] index);
+    return AGE_PTR_W'(index - read_ptr) < AGE_PTR_W'(tail - read_ptr);
+  endfunction
+
+  function automatic logic held(logic [AGE_PTR_W-1:0] index);
+    return in_ram(index) || (head_valid[0] && head_index0 == index) || (head_valid[1] && head_index1 == index);
+  endfunction
+
+  // Record the slot of every push and the marks of the last three cycles
+  always_ff @(posedge clk) begin
+    if (push) begin
+      owner[push_index] <= push_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[2:1], mark_valid};
+    end
+    past_index[1] <= mark_index;
+    past_slot[1] <= mark_slot;
+    for (int depth = 2; depth <= 3; depth++) begin
+      past_index[depth] <= past_index[depth-1];
+      past_slot[depth] <= past_slot[depth-1];
+    end
+  end
+
+  // Count the cycles a checked mark waits for its write
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enabled) begin
+      answer_wait <= 2'd0;
+    end else if (answer_ok) begin
+      answer_wait <= 2'd1;
+    end else if (answer_write) begin
+      answer_wait <= 2'd0;
+    end else if (answer_wait != 2'd0) begin
+      answer_wait <= answer_wait + 2'd1;
+    end
+  end
+
+  // Find the mark that an answer write carries out
+  always_comb begin
+    written_valid = read_cycle ? past_valid[2] : past_valid[3];
+    written_index = read_cycle ? past_index[2] : past_index[3];
+    written_slot = read_cycle ? past_slot[2] : past_slot[3];
+  end
+
+  // A mark lands only on a held request pushed by the answering slot
+  age_head_mark_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!head_marked[0] || owner[head_index0] == mark_slot) && (!head_marked[1] || owner[head_index1] == mark_slot));
+
+  age_arrival_mark_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inflight_marked |-> past_valid[1] && past_index[1] == inflight_index && owner[inflight_index] == past_slot[1]);
+
+  age_ram_mark_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_write |-> written_valid && written_index[ADDR_W-1:0] == answer_addr && in_ram(written_index) &&
+      owner[written_index] == written_slot);
+
+  // A held request is always marked by its own answer
+  age_owned_mark_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled && mark_valid && held(mark_index) && owner[mark_index] == mark_slot |->
+      head_marked != 2'b00 || mark_read || check_read);
+
+  age_read_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled && mark_read && owner[mark_index] == mark_slot |=> !enabled || inflight_marked || slot_lost);
+
+  age_checked_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled && check_read && owner[mark_index] == mark_slot |=> !enabled || answer_ok || slot_lost);
+
+  age_answer_written_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_wait <= 2'd2);
+
+  // Cover a mark refused for another slot and a mark written to the RAM
+  age_foreign_mark_refused :
+  cover property (@(posedge clk) rst_n && enabled && mark_valid && held(mark_index) && owner[mark_index] != mark_slot);
+
+  age_answer_written :
+  cover property (@(posedge clk) rst_n && answer_write);
+
+endmodule
+
 // Mass-cancel scope checker of the walker
 module ptr_ord_walk_checker #(
     parameter int NUM_SESSIONS = 1024,
