@@ -1208,6 +1208,78 @@ async def test_age_off(dut):
     bench.finish()
 
 
+def age_index_of(bench, key):
+    """Queue index and its valid bit in the order entry of a key, read by backdoor."""
+    slot = bench.slot_of(key)[0]
+    word = bench.peek_entry(slot)[2] & 0xFFFFFFFF
+    return (word >> 16) & (bench.num_orders - 1), word >> 31
+
+
+@cocotb.test()
+async def test_age_off_late_answer(dut):
+    """A late answer to a request dropped by a write of 0 leaves the newer request at its index timed."""
+    bench = await new_bench(dut)
+    timeout = 2000
+    batch = 128
+    bench.age_timeout = timeout
+    dropped = [(30, 74000 + index) for index in range(3)]
+    for key in dropped:
+        bench.send_order(OPK_NEW, key, account=30)
+    await bench.run_until_idle()
+
+    # Drop the three requests, then push until the queue index wraps
+    bench.age_timeout = 0
+    await bench.step(4)
+    bench.age_timeout = timeout
+    await bench.step(4)
+    pushes = bench.num_orders - len(dropped)
+    serial = 0
+    while pushes:
+        keys = [(31 + (serial + index) % 8, 75000 + serial + index) for index in range(min(batch, (pushes + 1) // 2))]
+        serial += len(keys)
+        for key in keys:
+            bench.send_order(OPK_NEW, key)
+        await bench.run_until_idle(extra=0)
+        for key in keys:
+            bench.send_match(MK_ACK_NEW, key)
+        await bench.run_until_idle(extra=0)
+        pushes -= len(keys)
+        cancelled = keys[:min(len(keys), pushes)]
+        for key in cancelled:
+            bench.send_order(OPK_CANCEL, key)
+        await bench.run_until_idle(extra=0)
+        for key in cancelled:
+            bench.send_match(MK_CANCEL_ACK, key)
+        await bench.run_until_idle(extra=0)
+        pushes -= len(cancelled)
+        bench.log.info("%d fillers pushed, %d pushes to go", serial, pushes)
+
+    # Push three requests onto the indices of the dropped ones
+    victims = [(39, 76000 + index) for index in range(3)]
+    messages = [bench.send_order(OPK_NEW, key, account=40 + index) for index, key in enumerate(victims)]
+    await bench.run_until_idle()
+    for old, new in zip(dropped, victims):
+        old_index, new_index = age_index_of(bench, old), age_index_of(bench, new)
+        bench.check(old_index == new_index and new_index[1] == 1,
+                    f"{new} holds queue index {new_index}, dropped {old} holds {old_index}")
+    start = bench.cycle
+    for key in dropped:
+        bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+
+    # Each newer request must still expire
+    await bench.step(timeout + 60)
+    expired = bench.faults_of(CAUSE_AGE_EXPIRED)
+    bench.check(sorted(f.account for f in expired) == [40, 41, 42], f"expiry events {expired}")
+    for fault in expired:
+        message = messages[fault.account - 40]
+        deadline = message.c0 + 16 + timeout + 1
+        bench.check(deadline <= fault.cycle <= deadline + 16,
+                    f"{message.key} expired at {deadline}, event in {fault.cycle}")
+    bench.log.info("late answers from cycle %d, expiry events %s", start, [(f.account, f.cycle) for f in expired])
+    bench.finish()
+
+
 @cocotb.test()
 async def test_scrub(dut):
     """The walker corrects single-bit errors in idle entries and reports double-bit ones."""

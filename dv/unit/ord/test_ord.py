@@ -53,6 +53,7 @@ CORE_TESTS = [
     "test_mass_cancel_scopes",
     "test_mass_cancel_poison",
     "test_age_off",
+    "test_age_off_late_answer",
     "test_scrub",
     "test_free_list_ecc",
     "test_random_mass_cancel",
