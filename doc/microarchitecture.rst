@@ -395,11 +395,13 @@ fault. The checker asserts that the FIFO is never full.
 While ``AGE_TIMEOUT`` is 0 the queue is held empty: the read pointer is set
 to the tail, the count to 0 and the head registers are cleared in every such
 cycle, and no push is taken. Orders whose requests are dropped in this way
-keep their queue index valid. An answer marks a queue word only when its
-index lies between the oldest held request and the tail, and indices run
-over ``NUM_ORDERS`` values for ``NUM_ORDERS / 2`` words, so such an answer
-marks nothing unless ``NUM_ORDERS`` requests have been pushed since the
-drop. A later answer can end the timing of a newer request early.
+keep their queue index valid, and the queue later hands that index to a
+newer request. An answer therefore marks a request only when it is held and
+its slot is the answering order's data slot. A head register compares the
+slot it holds. For a word still in the RAM, the slot is read in the mark's
+own read cycle in place of the read ahead, and the answered bit is written
+in the next read cycle, or in the write cycle after it when another mark
+takes that read cycle.
 
 Payload buffer
 --------------

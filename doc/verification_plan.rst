@@ -446,6 +446,13 @@ table of tests says.
      - ``ptr_ord_checker``
      - A new order is refused as table full because its bucket is full while
        free slots remain
+   * - ``age_foreign_mark_refused``
+     - ``ptr_ord_age_checker``
+     - An answer names a held age-queue index that another order's request
+       has taken
+   * - ``age_answer_written``
+     - ``ptr_ord_age_checker``
+     - A checked mark writes the answered bit of a word in the age-queue RAM
    * - ``swap_inside_burst``
      - ``ptr_ref_checker``
      - The active bank changes between two inbound frames admitted 8 cycles
@@ -483,7 +490,11 @@ the unit's own model:
 * ``test_age_off``: queued requests dropped by a write of 0 to
   ``AGE_TIMEOUT``, with a new timeout written four cycles later. No expiry
   fault follows, and a mass cancel over those orders stays pending until
-  they are answered.
+  they are answered;
+* ``test_age_off_late_answer``: three requests dropped by a write of 0,
+  then ``NUM_ORDERS`` − 3 answered requests, so that three newer requests
+  take the dropped ones' queue indices. The dropped requests are answered
+  after that, and each newer request still raises its expiry fault.
 
 Fail-closed, host and directed tests
 ------------------------------------

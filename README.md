@@ -317,12 +317,6 @@ been measured again.
   deletes its order.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
-- A request dropped from the age queue by a write of 0 to `AGE_TIMEOUT`
-  keeps its queue index in the order entry. If the exchange answers it after
-  `NUM_ORDERS` more requests have entered the queue, the answer can mark a
-  newer request that took the same index as answered, which ends that
-  request's timing early. Expired requests have their index cleared by the
-  order table and are not affected.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
