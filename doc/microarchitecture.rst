@@ -450,35 +450,49 @@ model forwards whole entries, so it does not cover this scheme.
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
 records: two for order slots, two for feedback matches and an auxiliary one
-for host commands and the walker. Every code word of a bucket is its own
-macro column with its own write enable, so a key write touches only the
-words it changes. The key table searches the decoded bucket for the key of
-the lookup once, in the cycle after the lookup. The record keeps the result
-of each way (key match, way taken, poisoned way that could hold the key),
-the slot of the matching way, the way a clear names, and the words the
-lookup corrected.
+for host commands and the walker. An order slot looks up in ``c4`` (``c6``
+when a match takes ``c4``), commits at ``c16`` and writes in ``c17``. Every
+code word of a bucket is its own macro column with its own write enable, so
+a key write touches only the words it changes. The key table decodes all 32
+words of the four buckets and searches them for the key of the lookup once,
+in the cycle after the lookup, because duplicate detection and placement
+need every way.
+
+A record keeps the result of each way (key match, way taken, poisoned way
+that could hold the key) and the slot of the matching way, but no key
+words. The auxiliary record also keeps the way a clear names and, because
+the walker is the scrubber of the key table, every word its lookup
+corrected with a flag for each.
+
+At X2 the committing record passes its search results to one write stage
+shared by all five. In the following write cycle the stage writes both
+words of each way the op changes. A filled way is built from the record's
+key and the supplied slot, and an emptied or cleared way is written as
+zero. A record of an order slot or a match writes nothing else, so a word
+that its lookup corrected stays in the RAM until the walker rewrites it. An
+auxiliary commit also writes every corrected word that no later write has
+replaced. The stage reads these from the record in the write cycle, because
+the record's next lookup loads two cycles later at the earliest.
 
 A key write that lands on a held bucket fills or empties ways in the
-record's state. Every other word it writes is a corrected word, which every
-record holding that bucket has read the same, so the write only ends that
-word's pending write-back in the other records. The search results (hit and
-slot, a poisoned way that could hold the key, the least loaded bank and its
-free way, the way a clear names) include the write in progress and, in the
+record's state. A filled way is taken, and it matches when it holds the
+record's own key, in which case the record takes the slot from the write.
+An emptied way is free and matches nothing. The write leaves every other
+word of the bucket as it was, so the state of those ways stands, and the
+auxiliary record drops the flags of the words the write covers. The search results
+(hit and slot, a poisoned way that could hold the key, a full set of
+buckets, the way a clear names) include the write in progress and, in the
 cycle after the lookup, the words being loaded. No result is used in that
-cycle.
+cycle. The least loaded bank and its lowest free way are picked once, in the
+write stage, from the taken ways of the committing record.
 
-At X2 the committing record passes its search results to one write-back
-stage shared by all five. The stage fills, empties or clears the way, and
-in the following write cycle writes those words and every corrected word
-that no later write has replaced. It reads the corrected words from the
-record in the write cycle, because a record's next lookup loads two cycles
-later at the earliest.
-
-A word that turns bad after one record has loaded its bucket and before a
-second record loads it is seen only by the second. A write from the first
-record leaves that word as it is unless it changes the word's way, and the
-second record writes it back when it commits, so a lookup in between counts
-the error again.
+A lookup raises at most one ECC event, from the words it loaded that no
+write replaced in the load cycle, leaving out the two words of the way a
+clear rewrites. Any uncorrectable word makes it an uncorrectable-error
+event, which names the lowest such bank, its bucket and the ways of that
+bucket that hold one. Otherwise a lookup of an order slot or a match counts
+the corrected words of the way that holds its key, and an auxiliary lookup
+every corrected word.
 
 Tables
 ------
