@@ -4,7 +4,9 @@ Design review
 The plan was reviewed twice before design work by working concrete cases
 through it, with only the requirements and the plan at hand. The Murphi
 models of ``formal/murphi`` then checked the order protocol and the table
-pipeline, and two more faults came out of them. The table lists every
+pipeline, and two more faults came out of them. The plan that took the
+words out of the order-key records was reviewed in the same way, and its
+four findings are the last rows. The table lists every
 case that held against the plan, what was changed, and the test or run that
 covers it now. Where the covering test fails, the README's known-issues list
 says so.
@@ -274,3 +276,50 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        readable; otherwise it stays lost until reset.
      - ``slot_freed_once`` assertion of the ord checker in every ord unit
        and top-level test; the case itself is not forced by a test
+   * - A single-bit key word sits next to an uncorrectable word, or the
+       walker rewrites it in the cycle a reader's data arrives, or an op
+       empties its way between the walker's read and write. The plan
+       counted the word at different points in different places, so the
+       rise of ``CNT_ECC_SINGLE`` could not be predicted.
+     - Medium
+     - Every count is made by a read that raises no uncorrectable-error
+       event. It counts the corrected words of its own set (the way holding
+       the key of an order op or match, every word of a walker, invalidate
+       or clear read but the cleared way) that no key write replaced in its
+       load cycle. Write-back by the auxiliary record is separate and never
+       counts.
+     - ord unit ``test_ecc_keys`` and ``test_key_errors_in_bucket``;
+       ``key_single_count_once[min]``, whose expected rise the rule fixes
+       at 1 for each error
+   * - A feedback match takes the key port at an order's ``c4`` and the
+       walker takes ``c6``, so the order reaches ``c12`` with no lookup.
+     - Medium
+     - No design change. The key port goes to a match, an order slot, a
+       host command and the walker in that order, and a match record is
+       busy from its lookup to its issue, so an order slot always gets
+       ``c4`` or ``c6``. A walker visit without the port leaves its bucket
+       for the next visit.
+     - ``order_op_looked_up`` assertion of the ord checker in every ord
+       unit and top-level test; ord unit ``test_forwarding_distances`` and
+       ``test_key_hit_after_insert`` (matches at every distance from an
+       order)
+   * - A new order reads a bucket while a clear of an uncorrectable way of
+       it is pending. The plan left open whether that read reports the
+       way.
+     - Medium
+     - Only the clear's own read leaves out the way it clears. Every other
+       read reports it, with its bit in the way mask of the log entry,
+       until the clear's write.
+     - ord unit ``test_key_clear_pending`` (a match read between the
+       clear's read and write logs the way once and gets a table error)
+   * - Taking the words out of four records and dropping the five-way
+       selection of the write stage leaves about 46,000 to 50,000 cells,
+       short of the aim of 40,000 for ``ptr_ord`` at the minimum sizes.
+     - Medium
+     - The placement is also built once, in the write stage, rather than in
+       every record. A rough synthesis of the unit alone went from 51,197 to
+       39,867 generic cells, and from 52,326 to 40,045 cells after mapping
+       to ASAP7, which scales to about 46,000 in the flow's count. The rest
+       lies outside the records: the 32 decoders and encoders of the key
+       table, the data-table pipeline and the six fault queues.
+     - Cell counts in the README
