@@ -149,28 +149,27 @@ module ptr_ord #(
   wire [RECORDS-1:0] rec_maybe;
   wire [RECORDS-1:0] rec_full;
   wire [RECORDS*SLOT_W-1:0] rec_hit_slot;
-  wire [RECORDS*BANKS-1:0] rec_load_single;
-  wire [RECORDS*BANKS-1:0] rec_load_double;
+  wire [RECORDS*ROW_WORDS-1:0] rec_load_kept;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket;
-  wire [RECORDS*ROW_BITS-1:0] rec_row_data;
-  wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   wire [RECORDS*SESSION_W-1:0] rec_key_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_key_clord;
   wire [RECORDS*ROW_WAYS-1:0] rec_match;
-  wire [RECORDS-1:0] rec_insert_found;
-  wire [RECORDS*4-1:0] rec_insert_index;
+  wire [RECORDS*ROW_WAYS-1:0] rec_used;
   wire [RECORDS-1:0] rec_clear;
   wire [RECORDS*4-1:0] rec_clear_way;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_alloc_bucket;
   wire [RECORDS*SESSION_W-1:0] rec_alloc_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_alloc_clord;
   wire [RECORDS-1:0] rec_alloc_clear;
-  // Only the auxiliary record serves clears, so the others leave these open.
+  // Only the auxiliary record serves clears and scrubs, so the others leave
+  // these open.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RECORDS-1:0] rec_way_valid;
   wire [RECORDS*SLOT_W-1:0] rec_way_slot;
   wire [RECORDS-1:0] rec_way_lost;
   wire [RECORDS-1:0] rec_way_poison;
+  wire [RECORDS*ROW_BITS-1:0] rec_row_data;
+  wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Key table and its write bus
@@ -195,12 +194,10 @@ module ptr_ord #(
   wire [SLOT_W-1:0] key_write_slot;
   wire [ROW_WAYS-1:0] key_write_empty;
   wire key_commit;
-  reg [ROW_WORDS-1:0] commit_row_dirty;
   reg [SESSION_W-1:0] commit_key_session;
   reg [`PTR_CLORD_W-1:0] commit_key_clord;
   reg [ROW_WAYS-1:0] commit_match;
-  reg commit_insert_found;
-  reg [3:0] commit_insert_index;
+  reg [ROW_WAYS-1:0] commit_used;
   reg commit_clear;
   reg [3:0] commit_clear_way;
   integer select_record;
@@ -444,7 +441,8 @@ module ptr_ord #(
       ptr_ord_record #(
           .SESSION_W(SESSION_W),
           .SLOT_W(SLOT_W),
-          .BUCKET_W(BUCKET_W)
+          .BUCKET_W(BUCKET_W),
+          .KEEP_WORDS(RECORD_ID == REC_AUX)
       ) u_record (
           .clk(clk),
           .rst_n(rst_n),
@@ -475,22 +473,20 @@ module ptr_ord #(
           .hit_slot(rec_hit_slot[record*SLOT_W+:SLOT_W]),
           .maybe(rec_maybe[record]),
           .full(rec_full[record]),
-          .load_single(rec_load_single[record*BANKS+:BANKS]),
-          .load_double(rec_load_double[record*BANKS+:BANKS]),
+          .load_kept(rec_load_kept[record*ROW_WORDS+:ROW_WORDS]),
           .bucket(rec_bucket[record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
           .way_valid(rec_way_valid[record]),
           .way_slot(rec_way_slot[record*SLOT_W+:SLOT_W]),
           .way_lost(rec_way_lost[record]),
           .way_poison(rec_way_poison[record]),
-          .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
-          .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS]),
           .key_session(rec_key_session[record*SESSION_W+:SESSION_W]),
           .key_clord(rec_key_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
           .match(rec_match[record*ROW_WAYS+:ROW_WAYS]),
-          .insert_found(rec_insert_found[record]),
-          .insert_index(rec_insert_index[record*4+:4]),
+          .used(rec_used[record*ROW_WAYS+:ROW_WAYS]),
           .clear(rec_clear[record]),
-          .clear_way(rec_clear_way[record*4+:4])
+          .clear_way(rec_clear_way[record*4+:4]),
+          .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
+          .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS])
       );
     end
   endgenerate
@@ -540,22 +536,18 @@ module ptr_ord #(
 
   // Select the committing record's buckets and search results
   always @(*) begin
-    commit_row_dirty = {ROW_WORDS{1'b0}};
     commit_key_session = {SESSION_W{1'b0}};
     commit_key_clord = {`PTR_CLORD_W{1'b0}};
     commit_match = {ROW_WAYS{1'b0}};
-    commit_insert_found = 1'b0;
-    commit_insert_index = 4'd0;
+    commit_used = {ROW_WAYS{1'b0}};
     commit_clear = 1'b0;
     commit_clear_way = 4'd0;
     for (select_record = 0; select_record < RECORDS; select_record = select_record + 1) begin
       if (rec_commit[select_record]) begin
-        commit_row_dirty = commit_row_dirty | rec_row_dirty[select_record*ROW_WORDS+:ROW_WORDS];
         commit_key_session = commit_key_session | rec_key_session[select_record*SESSION_W+:SESSION_W];
         commit_key_clord = commit_key_clord | rec_key_clord[select_record*`PTR_CLORD_W+:`PTR_CLORD_W];
         commit_match = commit_match | rec_match[select_record*ROW_WAYS+:ROW_WAYS];
-        commit_insert_found = commit_insert_found | rec_insert_found[select_record];
-        commit_insert_index = commit_insert_index | rec_insert_index[select_record*4+:4];
+        commit_used = commit_used | rec_used[select_record*ROW_WAYS+:ROW_WAYS];
         commit_clear = commit_clear | rec_clear[select_record];
         commit_clear_way = commit_clear_way | rec_clear_way[select_record*4+:4];
       end
@@ -568,26 +560,24 @@ module ptr_ord #(
   ptr_ord_key_write #(
       .SESSION_W(SESSION_W),
       .SLOT_W(SLOT_W),
-      .BUCKET_W(BUCKET_W),
-      .RECORDS(RECORDS)
+      .BUCKET_W(BUCKET_W)
   ) u_key_write (
       .clk(clk),
       .rst_n(rst_n),
       .commit(key_commit),
-      .commit_record(commit_record),
+      .commit_scrub(commit_record == REC_AUX),
       .commit_insert(commit_insert),
       .commit_slot(supply_slot),
       .commit_delete(commit_delete),
       .bucket(rec_bucket[commit_record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
-      .row_dirty(commit_row_dirty),
       .key_session(commit_key_session),
       .key_clord(commit_key_clord),
       .match(commit_match),
-      .insert_found(commit_insert_found),
-      .insert_index(commit_insert_index),
+      .used(commit_used),
       .clear(commit_clear),
       .clear_way(commit_clear_way),
-      .rec_row_data(rec_row_data),
+      .row_data(rec_row_data[REC_AUX*ROW_BITS+:ROW_BITS]),
+      .row_dirty(rec_row_dirty[REC_AUX*ROW_WORDS+:ROW_WORDS]),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
       .write_data(key_write_data),
@@ -606,11 +596,11 @@ module ptr_ord #(
       .clk(clk),
       .rst_n(rst_n),
       .rec_alloc(rec_alloc),
-      .rec_load_single(rec_load_single),
-      .rec_load_double(rec_load_double),
+      .rec_load_kept(rec_load_kept),
       .rec_bucket(rec_bucket),
       .read_single(key_read_single),
       .read_double(key_read_double),
+      .read_match(key_read_match),
       .alloc_clear(rec_alloc_clear[REC_AUX]),
       .clear_way(rec_alloc_clear[REC_AUX] ? host_clear_way : 4'd0),
       .fault(key_fault)

@@ -11,14 +11,14 @@ module ptr_ord_key_errors #(
 ) (
     input wire clk,
     input wire rst_n,
-    // Lookups started last cycle and the banks they loaded
+    // Lookups started last cycle, and the words they loaded that no write replaced
     input wire [RECORDS-1:0] rec_alloc,
-    input wire [RECORDS*BANKS-1:0] rec_load_single,
-    input wire [RECORDS*BANKS-1:0] rec_load_double,
+    input wire [RECORDS*ROW_WORDS-1:0] rec_load_kept,
     input wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket,
-    // Decoded key table words of that load
+    // Decoded key table words of that load and the ways holding its key
     input wire [ROW_WORDS-1:0] read_single,
     input wire [ROW_WORDS-1:0] read_double,
+    input wire [ROW_WORDS/2-1:0] read_match,
     // A clear way's own lookup, and the way it rewrites
     input wire alloc_clear,
     input wire [3:0] clear_way,
@@ -34,15 +34,19 @@ module ptr_ord_key_errors #(
   localparam [2:0] REC_AUX = 3'd4;
   localparam [2:0] REC_NONE = 3'd7;
   localparam BANK_WORDS = ROW_WORDS / BANKS;
+  localparam WAYS = BANK_WORDS / 2;
+  localparam ROW_WAYS = ROW_WORDS / 2;
 
   reg [2:0] last_alloc_reg;
   reg last_clear_reg;
   reg [3:0] last_way_reg;
   reg [ROW_WORDS-1:0] clear_mask;
   reg [`PTR_FAULT_W-1:0] key_fault_reg;
-  reg [BANKS-1:0] loaded;
+  reg [ROW_WORDS-1:0] kept;
+  reg [ROW_WORDS-1:0] counted;
   reg [ROW_WORDS-1:0] word_single;
   reg [ROW_WORDS-1:0] word_double;
+  reg [ROW_WAYS-1:0] way_double;
   reg [`PTR_FAULT_WORDS_W-1:0] load_words;
   reg [BANKS-1:0] load_single;
   reg [BANKS-1:0] load_double;
@@ -50,9 +54,11 @@ module ptr_ord_key_errors #(
   reg load_found;
   wire load_has_double;
   reg [1:0] load_bank;
+  wire [WAYS-1:0] load_ways;
   integer bank_index;
   integer split_bank;
   integer word_index;
+  integer way_index;
 
   // Follow the record loaded this cycle
   always @(posedge clk) begin
@@ -81,21 +87,23 @@ module ptr_ord_key_errors #(
     end
   end
 
-  // Take the words of the banks the record loaded, not those a write replaced
+  // Count the way holding the key of an order or match, and every word of a scrub
   always @(*) begin
-    loaded = {BANKS{1'b0}};
+    kept = {ROW_WORDS{1'b0}};
     load_bucket = {(BANKS * BUCKET_W) {1'b0}};
     if (last_alloc_reg <= REC_AUX) begin
-      loaded = rec_load_single[last_alloc_reg*BANKS+:BANKS] | rec_load_double[last_alloc_reg*BANKS+:BANKS];
+      kept = rec_load_kept[last_alloc_reg*ROW_WORDS+:ROW_WORDS] & ~clear_mask;
       load_bucket = rec_bucket[last_alloc_reg*BANKS*BUCKET_W+:BANKS*BUCKET_W];
     end
+    for (word_index = 0; word_index < ROW_WORDS; word_index = word_index + 1) begin
+      counted[word_index] = (last_alloc_reg == REC_AUX) || read_match[word_index/2];
+    end
+    word_single = read_single & kept & counted;
+    word_double = read_double & kept;
+    for (way_index = 0; way_index < ROW_WAYS; way_index = way_index + 1) begin
+      way_double[way_index] = |word_double[2*way_index+:2];
+    end
     for (split_bank = 0; split_bank < BANKS; split_bank = split_bank + 1) begin
-      word_single[split_bank*BANK_WORDS+:BANK_WORDS] =
-          read_single[split_bank*BANK_WORDS+:BANK_WORDS] & ~clear_mask[split_bank*BANK_WORDS+:BANK_WORDS] &
-          {BANK_WORDS{loaded[split_bank]}};
-      word_double[split_bank*BANK_WORDS+:BANK_WORDS] =
-          read_double[split_bank*BANK_WORDS+:BANK_WORDS] & ~clear_mask[split_bank*BANK_WORDS+:BANK_WORDS] &
-          {BANK_WORDS{loaded[split_bank]}};
       load_single[split_bank] = |word_single[split_bank*BANK_WORDS+:BANK_WORDS];
       load_double[split_bank] = |word_double[split_bank*BANK_WORDS+:BANK_WORDS];
     end
@@ -122,6 +130,7 @@ module ptr_ord_key_errors #(
   end
 
   assign load_has_double = (load_double != {BANKS{1'b0}});
+  assign load_ways = way_double[load_bank*WAYS+:WAYS];
 
   // Raise one event per lookup
   always @(posedge clk) begin
@@ -136,7 +145,8 @@ module ptr_ord_key_errors #(
         key_fault_reg[`PTR_FAULT_CAUSE] <= load_has_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
         key_fault_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_ORDER_KEY;
         key_fault_reg[`PTR_FAULT_ENTRY] <= {
-          {(`PTR_FAULT_ENTRY_W - BUCKET_W - 2) {1'b0}}, load_bank, load_bucket[load_bank*BUCKET_W+:BUCKET_W]
+          load_ways, {(`PTR_FAULT_ENTRY_W - WAYS - BUCKET_W - 2) {1'b0}}, load_bank,
+          load_bucket[load_bank*BUCKET_W+:BUCKET_W]
         };
       end
     end

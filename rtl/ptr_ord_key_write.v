@@ -1,4 +1,4 @@
-// Order key way write-back
+// Order key way write stage
 
 `include "ptr_defs.vh"
 
@@ -6,7 +6,6 @@ module ptr_ord_key_write #(
     parameter SESSION_W = 10,
     parameter SLOT_W = 15,
     parameter BUCKET_W = 12,
-    parameter RECORDS = 5,
     // Derived, never overridden
     parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
     parameter ROW_WORDS = 4 * 4 * 2
@@ -15,22 +14,21 @@ module ptr_ord_key_write #(
     input wire rst_n,
     // Commit of one record's op, X2
     input wire commit,
-    input wire [2:0] commit_record,
+    input wire commit_scrub,
     input wire commit_insert,
     input wire [SLOT_W-1:0] commit_slot,
     input wire commit_delete,
     // Search results of the committing record
     input wire [4*BUCKET_W-1:0] bucket,
-    input wire [ROW_WORDS-1:0] row_dirty,
     input wire [SESSION_W-1:0] key_session,
     input wire [`PTR_CLORD_W-1:0] key_clord,
     input wire [15:0] match,
-    input wire insert_found,
-    input wire [3:0] insert_index,
+    input wire [15:0] used,
     input wire clear,
     input wire [3:0] clear_way,
-    // Corrected words held by every record
-    input wire [RECORDS*ROW_BITS-1:0] rec_row_data,
+    // Corrected words of the auxiliary record
+    input wire [ROW_BITS-1:0] row_data,
+    input wire [ROW_WORDS-1:0] row_dirty,
     // Word writes in the following write cycle, and the ways they fill or empty
     output wire [ROW_WORDS-1:0] write_en,
     output wire [4*BUCKET_W-1:0] write_bucket,
@@ -43,6 +41,8 @@ module ptr_ord_key_write #(
     output wire [15:0] write_empty
 );
 
+  localparam BANKS = 4;
+  localparam WAYS = 4;
   localparam ROW_WAYS = 16;
   localparam WORD_W = `PTR_WORD_W;
   localparam WAY_BITS = 2 * WORD_W;
@@ -51,6 +51,16 @@ module ptr_ord_key_write #(
   localparam WAY_SLOT_LSB = 0;
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
+
+  reg [2:0] bank_load[0:BANKS-1];
+  reg [1:0] insert_bank;
+  reg [1:0] insert_way;
+  reg insert_found;
+  reg [2:0] least_load;
+  wire [3:0] insert_index;
+  integer load_bank;
+  integer load_way;
+  integer free_way;
 
   wire insert;
   reg [ROW_WAYS-1:0] empty;
@@ -61,7 +71,6 @@ module ptr_ord_key_write #(
 
   reg [ROW_WORDS-1:0] write_en_reg;
   reg [4*BUCKET_W-1:0] bucket_reg;
-  reg [RECORDS-1:0] record_reg;
   reg insert_reg;
   reg [3:0] insert_way_reg;
   reg [SESSION_W-1:0] session_reg;
@@ -69,12 +78,35 @@ module ptr_ord_key_write #(
   reg [SLOT_W-1:0] slot_reg;
   reg [ROW_WAYS-1:0] empty_reg;
 
-  reg [ROW_BITS-1:0] held_data;
-  integer held_record;
   reg [WAY_BITS-1:0] entry;
   reg [ROW_BITS-1:0] write_data_value;
   integer data_way;
 
+  // Pick the least loaded bank and its first free way
+  always @(*) begin
+    insert_found = 1'b0;
+    insert_bank = 2'd0;
+    insert_way = 2'd0;
+    least_load = 3'd4;
+    for (load_bank = 0; load_bank < BANKS; load_bank = load_bank + 1) begin
+      bank_load[load_bank] = 3'd0;
+      for (load_way = 0; load_way < WAYS; load_way = load_way + 1) begin
+        bank_load[load_bank] = bank_load[load_bank] + {2'd0, used[load_bank*WAYS+load_way]};
+      end
+      if (bank_load[load_bank] < least_load) begin
+        least_load  = bank_load[load_bank];
+        insert_bank = load_bank[1:0];
+      end
+    end
+    for (free_way = WAYS - 1; free_way >= 0; free_way = free_way - 1) begin
+      if (!used[{insert_bank, free_way[1:0]}]) begin
+        insert_way = free_way[1:0];
+        insert_found = 1'b1;
+      end
+    end
+  end
+
+  assign insert_index = {insert_bank, insert_way};
   assign insert = commit_insert && insert_found;
 
   // Empty the cleared and deleted ways, else fill the free one
@@ -86,11 +118,11 @@ module ptr_ord_key_write #(
     end
   end
 
-  // Write every word of a changed way and every corrected word
+  // Write both words of a changed way, and the corrected words of a scrub
   genvar word;
   generate
     for (word = 0; word < ROW_WORDS; word = word + 1) begin : g_word
-      assign update_en[word] = commit && (written[word/2] || row_dirty[word]);
+      assign update_en[word] = commit && (written[word/2] || (commit_scrub && row_dirty[word]));
     end
   endgenerate
 
@@ -110,22 +142,10 @@ module ptr_ord_key_write #(
   always @(posedge clk) begin
     if (commit) begin
       bucket_reg     <= bucket;
-      record_reg     <= {{(RECORDS - 1) {1'b0}}, 1'b1} << commit_record;
       insert_way_reg <= insert_index;
       session_reg    <= key_session;
       clord_reg      <= key_clord;
       slot_reg       <= commit_slot;
-    end
-  end
-
-  // Read the corrected words of the committed record, which holds them
-  // until its next lookup loads, two cycles after this write at the earliest
-  always @(*) begin
-    held_data = {ROW_BITS{1'b0}};
-    for (held_record = 0; held_record < RECORDS; held_record = held_record + 1) begin
-      if (record_reg[held_record]) begin
-        held_data = held_data | rec_row_data[held_record*ROW_BITS+:ROW_BITS];
-      end
     end
   end
 
@@ -139,12 +159,13 @@ module ptr_ord_key_write #(
   end
 
   // Write emptied ways as zero, the filled way as the new entry, and
-  // corrected words as held
+  // corrected words as the auxiliary record holds them. That record loads
+  // again two cycles after this write at the earliest.
   always @(*) begin
     for (data_way = 0; data_way < ROW_WAYS; data_way = data_way + 1) begin
       write_data_value[data_way*WAY_BITS+:WAY_BITS] =
           empty_reg[data_way] ? {WAY_BITS{1'b0}} :
-          (insert_reg && (insert_way_reg == data_way[3:0])) ? entry : held_data[data_way*WAY_BITS+:WAY_BITS];
+          (insert_reg && (insert_way_reg == data_way[3:0])) ? entry : row_data[data_way*WAY_BITS+:WAY_BITS];
     end
   end
 

@@ -6,6 +6,7 @@ module ptr_ord_record #(
     parameter SESSION_W = 10,
     parameter SLOT_W = 15,
     parameter BUCKET_W = 12,
+    parameter KEEP_WORDS = 0,
     // Derived, never overridden
     parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
     parameter ROW_WORDS = 4 * 4 * 2
@@ -44,24 +45,22 @@ module ptr_ord_record #(
     output wire [SLOT_W-1:0] hit_slot,
     output wire maybe,
     output wire full,
-    output wire [3:0] load_single,
-    output wire [3:0] load_double,
+    output wire [ROW_WORDS-1:0] load_kept,
     output wire [4*BUCKET_W-1:0] bucket,
     // Way named by a clear, as it stands now
     output wire way_valid,
     output wire [SLOT_W-1:0] way_slot,
     output wire way_lost,
     output wire way_poison,
-    // Corrected words still to be written back, and the search results
-    output wire [ROW_BITS-1:0] row_data,
-    output wire [ROW_WORDS-1:0] row_dirty,
+    // Search results for the write stage, and the corrected words still to go back
     output wire [SESSION_W-1:0] key_session,
     output wire [`PTR_CLORD_W-1:0] key_clord,
     output wire [15:0] match,
-    output wire insert_found,
-    output wire [3:0] insert_index,
+    output wire [15:0] used,
     output wire clear,
-    output wire [3:0] clear_way
+    output wire [3:0] clear_way,
+    output wire [ROW_BITS-1:0] row_data,
+    output wire [ROW_WORDS-1:0] row_dirty
 );
 
   localparam BANKS = 4;
@@ -76,13 +75,6 @@ module ptr_ord_record #(
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
-  // Only the key, slot, session and valid bits of a way are ever read, so
-  // a corrected word is kept and written back with the other bits zero.
-  localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
-  localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
-  localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
-  localparam [ROW_BITS-1:0] ROW_FIELDS = {ROW_WAYS{WORD1_FIELDS, {WORD_W{1'b1}}}};
-
   reg busy_reg;
   reg load_reg;
   reg [4*BUCKET_W-1:0] bucket_reg;
@@ -90,8 +82,6 @@ module ptr_ord_record #(
   reg [`PTR_CLORD_W-1:0] clord_reg;
   reg clear_reg;
   reg [3:0] way_reg;
-  reg [ROW_BITS-1:0] data_reg;
-  reg [ROW_WORDS-1:0] dirty_reg;
   reg [ROW_WAYS-1:0] match_reg;
   reg [ROW_WAYS-1:0] used_reg;
   reg [ROW_WAYS-1:0] maybe_reg;
@@ -111,7 +101,6 @@ module ptr_ord_record #(
   reg [ROW_WAYS-1:0] used_next;
   reg [ROW_WAYS-1:0] maybe_next;
   wire [SLOT_W-1:0] slot_next;
-  wire [ROW_WORDS-1:0] dirty_next;
   wire [WORD_W-1:0] read_word1;
   wire way_valid_base;
   wire [SLOT_W-1:0] way_slot_base;
@@ -120,19 +109,9 @@ module ptr_ord_record #(
   reg [SLOT_W-1:0] way_slot_next;
   reg [1:0] way_poison_next;
 
-  reg [2:0] bank_load[0:BANKS-1];
-  reg [1:0] insert_bank;
-  reg [1:0] insert_way;
-  reg insert_found_value;
-  reg [2:0] least_load;
-  reg full_value;
-
   integer snoop_bank;
   integer snoop_way;
   integer state_way;
-  integer load_bank;
-  integer load_way;
-  integer free_way;
 
   // Find the writes that land on the held buckets this cycle
   always @(*) begin
@@ -171,9 +150,8 @@ module ptr_ord_record #(
     end
   end
 
-  // Apply a snooped write to the loaded or held search results. Ways that
-  // a write neither fills nor empties keep their state, because the words
-  // it rewrites there are corrected copies of what every record holds.
+  // Apply a snooped write to the loaded or held search results. A write
+  // leaves the words of every other way as they were, so their state stands.
   always @(*) begin
     for (state_way = 0; state_way < ROW_WAYS; state_way = state_way + 1) begin
       if (way_insert[state_way]) begin
@@ -194,8 +172,7 @@ module ptr_ord_record #(
 
   // Keep the slot of the matching way only, because a key is held in at
   // most one way
-  assign slot_next  = own_insert ? write_slot : load_reg ? read_slot : slot_reg;
-  assign dirty_next = (load_reg ? read_single : dirty_reg) & ~word_snoop;
+  assign slot_next = own_insert ? write_slot : load_reg ? read_slot : slot_reg;
 
   // Follow the way a clear names
   assign read_word1 = read_data[way_reg*WAY_BITS+WORD_W+:WORD_W];
@@ -226,10 +203,6 @@ module ptr_ord_record #(
       clord_reg   <= alloc_clord;
       way_reg     <= alloc_way;
     end
-    if (load_reg) begin
-      data_reg <= read_data & ROW_FIELDS;
-    end
-    dirty_reg      <= dirty_next;
     match_reg      <= match_next;
     used_reg       <= used_next;
     maybe_reg      <= maybe_next;
@@ -239,37 +212,44 @@ module ptr_ord_record #(
     way_poison_reg <= way_poison_next;
   end
 
-  // Pick the least loaded bank and its first free way
-  always @(*) begin
-    full_value = 1'b1;
-    insert_found_value = 1'b0;
-    insert_bank = 2'd0;
-    insert_way = 2'd0;
-    least_load = 3'd4;
-    for (load_bank = 0; load_bank < BANKS; load_bank = load_bank + 1) begin
-      bank_load[load_bank] = 3'd0;
-      for (load_way = 0; load_way < WAYS; load_way = load_way + 1) begin
-        bank_load[load_bank] = bank_load[load_bank] + {2'd0, used_next[load_bank*WAYS+load_way]};
+  // Keep the corrected words for the write-back of a scrub
+  generate
+    if (KEEP_WORDS != 0) begin : g_words
+      // Only the key, slot, session and valid bits of a way are ever read,
+      // so a corrected word is kept and written back with the other bits zero.
+      localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
+      localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
+      localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
+      localparam [ROW_BITS-1:0] ROW_FIELDS = {ROW_WAYS{WORD1_FIELDS, {WORD_W{1'b1}}}};
+
+      reg [ROW_BITS-1:0] data_reg;
+      reg [ROW_WORDS-1:0] dirty_reg;
+
+      always @(posedge clk) begin
+        if (load_reg) begin
+          data_reg <= read_data & ROW_FIELDS;
+        end
+        dirty_reg <= (load_reg ? read_single : dirty_reg) & ~word_snoop;
       end
-      if (bank_load[load_bank] < least_load) begin
-        least_load  = bank_load[load_bank];
-        insert_bank = load_bank[1:0];
-        full_value  = 1'b0;
-      end
+
+      assign row_data  = data_reg;
+      assign row_dirty = dirty_reg;
+    end else begin : g_no_words
+      // Records of order slots and matches never write back a corrected word.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_single = &{1'b0, read_single};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign row_data  = {ROW_BITS{1'b0}};
+      assign row_dirty = {ROW_WORDS{1'b0}};
     end
-    for (free_way = WAYS - 1; free_way >= 0; free_way = free_way - 1) begin
-      if (!used_next[{insert_bank, free_way[1:0]}]) begin
-        insert_way = free_way[1:0];
-        insert_found_value = 1'b1;
-      end
-    end
-  end
+  endgenerate
 
   assign busy = busy_reg;
   assign hit = |match_next;
   assign hit_slot = hit ? slot_next : {SLOT_W{1'b0}};
   assign maybe = |maybe_next;
-  assign full = full_value;
+  assign full = &used_next;
   assign bucket = bucket_reg;
 
   assign way_valid = way_valid_next;
@@ -277,23 +257,13 @@ module ptr_ord_record #(
   assign way_lost = way_poison_next[1];
   assign way_poison = |way_poison_next;
 
-  // Report read errors of the banks that no write replaced
-  genvar bank;
-  generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_load
-      assign load_single[bank] = load_reg && !snoop[bank] && |read_single[bank*BANK_WORDS+:BANK_WORDS];
-      assign load_double[bank] = load_reg && !snoop[bank] && |read_double[bank*BANK_WORDS+:BANK_WORDS];
-    end
-  endgenerate
+  // Words of this load that no write replaced
+  assign load_kept = {ROW_WORDS{load_reg}} & ~word_snoop;
 
-  // Hand the corrected words and the search results to the shared write-back
-  assign row_data = data_reg;
-  assign row_dirty = dirty_reg;
   assign key_session = session_reg;
   assign key_clord = clord_reg;
   assign match = match_next;
-  assign insert_found = insert_found_value;
-  assign insert_index = {insert_bank, insert_way};
+  assign used = used_next;
   assign clear = clear_reg;
   assign clear_way = way_reg;
 

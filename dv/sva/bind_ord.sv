@@ -19,6 +19,7 @@ bind ptr_ord ptr_ord_checker #(
     .issue_valid(issue_valid),
     .issue_op(issue_op),
     .track_issue_cycle(track_issue_cycle),
+    .track_looked(u_track.track_looked_reg),
     .rec_alloc(rec_alloc),
     .rec_busy(rec_busy),
     .rec_commit(rec_commit),
@@ -36,6 +37,7 @@ bind ptr_ord ptr_ord_checker #(
     .age_push_valid(age_push_valid),
     .age_mark_valid(age_mark_valid),
     .fault_dropped(fault_dropped),
+    .key_fault(key_fault),
     .ord_status(ord_status),
     .check_full(check_full),
     .check_quantity(u_pipe.e_quantity),
@@ -49,6 +51,7 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .commit(key_commit),
+    .commit_scrub(u_key_write.commit_scrub),
     .commit_insert(commit_insert),
     .commit_delete(commit_delete),
     .clear(u_key_write.clear),
@@ -58,7 +61,7 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .way_match(u_key_write.match),
     .row_dirty(u_key_write.row_dirty),
     .update_en(u_key_write.update_en),
-    .held_data(u_key_write.held_data),
+    .row_data(u_key_write.row_data),
     .write_en(key_write_en),
     .write_data(key_write_data)
 );

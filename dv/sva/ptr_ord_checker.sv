@@ -18,6 +18,7 @@ module ptr_ord_checker #(
     input logic issue_valid,
     input logic [2:0] issue_op,
     input logic [1:0] track_issue_cycle,
+    input logic [1:0] track_looked,
     // Key table port
     input logic [RECORDS-1:0] rec_alloc,
     input logic [RECORDS-1:0] rec_busy,
@@ -39,6 +40,7 @@ module ptr_ord_checker #(
     input logic age_push_valid,
     input logic age_mark_valid,
     input logic [FAULT_SOURCES-1:0] fault_dropped,
+    input logic [55:0] key_fault,
     // Order check result
     input logic [2:0] ord_status,
     input logic check_full,
@@ -84,6 +86,9 @@ module ptr_ord_checker #(
 
   order_op_has_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> track_issue_cycle != 2'b00);
+
+  order_op_looked_up :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (track_issue_cycle & ~track_looked) == 2'b00);
 
   // One key lookup per read cycle, key writes in write cycles only
   one_key_lookup :
@@ -136,6 +141,18 @@ module ptr_ord_checker #(
   no_fault_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) fault_dropped == '0);
 
+  // An order-key error names the uncorrectable ways of its bank, a count none
+  localparam logic [7:0] CAUSE_ECC_SINGLE = 8'h01;
+  localparam logic [7:0] CAUSE_ECC_DOUBLE = 8'h02;
+
+  key_double_names_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_fault[55] && key_fault[47:40] == CAUSE_ECC_DOUBLE |-> key_fault[19:16] != '0);
+
+  key_single_names_no_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_fault[55] && key_fault[47:40] == CAUSE_ECC_SINGLE |-> key_fault[19:16] == '0);
+
   // Cover the refusals of the order check
   localparam logic [2:0] OST_TOO_SMALL = 3'd5;
   localparam logic [2:0] OST_FULL = 3'd6;
@@ -149,7 +166,7 @@ module ptr_ord_checker #(
 
 endmodule
 
-// Key uniqueness and eviction checker of the key write-back
+// Key uniqueness and eviction checker of the key write stage
 module ptr_ord_key_write_checker #(
     parameter int ROW_BITS = 1024,
     parameter int ROW_WORDS = 32
@@ -157,6 +174,7 @@ module ptr_ord_key_write_checker #(
     input logic clk,
     input logic rst_n,
     input logic commit,
+    input logic commit_scrub,
     input logic commit_insert,
     input logic commit_delete,
     input logic clear,
@@ -166,7 +184,7 @@ module ptr_ord_key_write_checker #(
     input logic [15:0] way_match,
     input logic [ROW_WORDS-1:0] row_dirty,
     input logic [ROW_WORDS-1:0] update_en,
-    input logic [ROW_BITS-1:0] held_data,
+    input logic [ROW_BITS-1:0] row_data,
     input logic [ROW_WORDS-1:0] write_en,
     input logic [ROW_BITS-1:0] write_data
 );
@@ -175,17 +193,21 @@ module ptr_ord_key_write_checker #(
   localparam int WAY_BITS = 64;
 
   logic [WAYS-1:0] way_changed;
+  logic [WAYS-1:0] way_written;
+  logic [WAYS-1:0] way_whole;
   logic [WAYS-1:0] way_inserted;
   logic [WAYS-1:0] way_cleared;
   logic [WAYS-1:0] way_kept;
 
-  // A write either changes a way or rewrites its corrected words as held
+  // A write either changes a way or rewrites the corrected words of a scrub
   always_comb begin
     way_inserted = commit_insert ? WAYS'(1) << insert_index : '0;
     way_cleared = clear ? WAYS'(1) << clear_way : '0;
     for (int way = 0; way < WAYS; way++) begin
-      way_changed[way] = |(update_en[2*way+:2] & ~row_dirty[2*way+:2]);
-      way_kept[way] = write_data[way*WAY_BITS+:WAY_BITS] == held_data[way*WAY_BITS+:WAY_BITS];
+      way_changed[way] = |(update_en[2*way+:2] & ~(commit_scrub ? row_dirty[2*way+:2] : 2'b00));
+      way_written[way] = |update_en[2*way+:2];
+      way_whole[way] = &update_en[2*way+:2];
+      way_kept[way] = write_data[way*WAY_BITS+:WAY_BITS] == row_data[way*WAY_BITS+:WAY_BITS];
     end
   end
 
@@ -216,9 +238,14 @@ module ptr_ord_key_write_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (way_changed & ~way_inserted & ~way_cleared & ~(commit_delete ? way_match : '0)) == '0);
 
-  // Corrected words go back exactly as the record holds them
+  // An order or match writes whole changed ways and no corrected word
+  order_writes_whole_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && !commit_scrub |-> way_written == way_whole && way_written == way_changed);
+
+  // Corrected words of a scrub go back exactly as the record holds them
   unchanged_ways_as_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !clear && !commit_insert && !commit_delete |=> &way_kept);
+      commit && commit_scrub && !clear && !commit_insert && !commit_delete |=> &way_kept);
 
 endmodule

@@ -595,17 +595,24 @@ async def test_ecc_keys(dut):
     await bench.run_until_idle()
     where = {key: bench.slot_of(key) for key in keys}
 
-    # Single-bit error in a clord word, read by a cancel lookup
+    # Single-bit error in a clord word, read by a cancel lookup, which counts
+    # it but leaves it to the walker
     start = bench.cycle
     _, bank, index, way = where[keys[0]]
     await bench.flip(bench.key_ram(bank), index, 2 * way, [12])
     bench.send_order(OPK_CANCEL, keys[0])
     await bench.run_until_idle()
     word = bench.macro_word(bench.key_ram(bank), index, 2 * way).value.to_unsigned()
-    events = bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start)
-    bench.check(word == encode(keys[0][1]), f"clord word after write-back {word:#x}")
-    bench.check(any(f.entry == (bank << bench.bucket_w | index) for f in events), f"key single-bit events {events}")
-    bench.log.info("single-bit key error in bank %d bucket %d: corrected, %d event(s)", bank, index, len(events))
+    entry = bank << bench.bucket_w | index
+    events = [f for f in bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start) if f.entry == entry]
+    bench.check(bool(events) and all(f.words == 1 for f in events), f"key single-bit events {events}")
+    if len(events) == 1:
+        bench.check(word != encode(keys[0][1]), "the cancel wrote back the word it corrected")
+    await walker_pass(bench)
+    word = bench.macro_word(bench.key_ram(bank), index, 2 * way).value.to_unsigned()
+    bench.check(word == encode(keys[0][1]), f"clord word after the walker {word:#x}")
+    bench.log.info("single-bit key error in bank %d bucket %d: counted by the cancel, rewritten by the walker",
+                   bank, index)
 
     # Double-bit error in the valid and slot word: the key is lost to lookups
     start = bench.cycle
@@ -617,6 +624,198 @@ async def test_ecc_keys(dut):
     events = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start)
     bench.check(any(f.global_scope for f in events), f"key double-bit events {events}")
     bench.log.info("double-bit key error in bank %d bucket %d: %d global event(s)", bank, index, len(events))
+    bench.finish()
+
+
+async def walker_pass(bench):
+    """Step through one whole walker pass of the key buckets, with no other traffic."""
+    await bench.step(3 * bench.num_orders)
+
+
+def key_entry(bench, bank, index, ways=()):
+    """Fault entry of an order-key error: bucket, bank and the mask of uncorrectable ways."""
+    mask = sum(1 << way for way in ways)
+    return mask << 16 | bank << bench.bucket_w | index
+
+
+def fresh_keys(bench, constraints, count, used=()):
+    """Keys whose bucket in each constrained bank is the given one."""
+    keys = [key for key in solve_keys(constraints, bench.session_w, bench.bucket_w, 4 * count + len(used))
+            if key not in used]
+    assert len(keys) >= count, f"only {len(keys)} keys for {constraints}"
+    return keys[:count]
+
+
+@cocotb.test()
+async def test_key_adjacent_inserts(dut):
+    """New orders in adjacent order slots that share candidate buckets see each other's insert."""
+    bench = await new_bench(dut)
+    first = (3, 70001)
+    first_buckets = buckets(*first, bench.bucket_w)
+    second = fresh_keys(bench, {0: first_buckets[0]}, 1, used=[first])[0]
+    second_buckets = buckets(*second, bench.bucket_w)
+    third = fresh_keys(bench, {0: first_buckets[0], 1: second_buckets[1]}, 1, used=[first, second])[0]
+    orders = [bench.send_order(OPK_NEW, key) for key in (first, second, third)]
+    bench.log.info("orders at c0 %s, bank 0 bucket %d shared by all, bank 1 bucket %d by the last two",
+                   [order.c0 for order in orders], first_buckets[0], second_buckets[1])
+    await bench.run_until_idle()
+    placed = [bench.model.keys.where[key] for key in (first, second, third)]
+    bench.check([bank for bank, _, _ in placed] == [0, 1, 2], f"placements {placed}")
+    for key, place in zip((first, second, third), placed):
+        found = bench.slot_of(key)
+        bench.check(found is not None and found[1:] == place, f"key {key} sits at {found}, model {place}")
+
+    # A fourth key on the first key's bank 0 bucket and the others' empty buckets,
+    # in the slot after a cancel of the first key
+    fourth = fresh_keys(bench, {0: first_buckets[0]}, 1, used=[first, second, third])[0]
+    bench.send_match(MK_ACK_NEW, first)
+    await bench.run_until_idle()
+    bench.send_order(OPK_CANCEL, first)
+    late = bench.send_order(OPK_NEW, fourth)
+    await bench.run_until_idle()
+    bench.check(late.status == OST_OK, f"fourth order status {late.status}")
+    bench.log.info("placements %s, fourth at %s", placed, bench.model.keys.where.get(fourth))
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_key_hit_after_insert(dut):
+    """Matches and a cancel that look up a key before the new order's key write lands."""
+    bench = await new_bench(dut)
+    serial = 0
+    for distance in (2, 4, 6, 8):
+        for kind in (MK_ACK_NEW, MK_REJ_NEW, MK_FILL):
+            serial += 1
+            key = (12, 32000 + serial)
+            await bench.step(20)
+            new = bench.send_order(OPK_NEW, key, quantity=10)
+            bench.send_match(kind, key, 10 if kind == MK_FILL else 0, at=new.c0 + 12 + distance - 2)
+            cancel = bench.send_order(OPK_CANCEL, key)
+            await bench.run_until_idle()
+            bench.log.info("match %s issued %+d after the new order's c12: cancel status %d",
+                           MATCH_NAMES[kind], distance, cancel.status)
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_key_errors_in_bucket(dut):
+    """A single-bit error in the hit way next to an uncorrectable word in another way of the bucket."""
+    bench = await new_bench(dut)
+    key = (14, 34000)
+    bench.send_order(OPK_NEW, key, account=14)
+    await bench.run_until_idle()
+    bench.send_match(MK_ACK_NEW, key)
+    await bench.run_until_idle()
+    slot, bank, index, way = bench.slot_of(key)
+    bad_way = next(w for w in range(4) if w != way and bench.model.keys.bucket(bank, index)[w] is None)
+    ram = bench.key_ram(bank)
+    start = bench.cycle
+    await bench.flip(ram, index, 2 * way + 1, [5])
+    await bench.flip(ram, index, 2 * bad_way + 1, [2, 20])
+
+    # The cancel finds its key and is applied; its read logs the bad way and counts nothing
+    cancel = bench.send_order(OPK_CANCEL, key, account=14)
+    await bench.run_until_idle()
+    bench.check(cancel.status == OST_OK and cancel.error == 0, f"cancel status {cancel.status} error {cancel.error}")
+    entry = key_entry(bench, bank, index, [bad_way])
+    doubles = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start)
+    singles = bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start)
+    bench.check(bool(doubles) and all(f.entry == entry and f.global_scope for f in doubles),
+                f"double-bit events {doubles}, expected entry {entry:#x}")
+    bench.check(not singles, f"a read next to an uncorrectable word counted {singles}")
+    clean = encode(slot | key[0] << 16 | 1 << 31)
+    word = bench.macro_word(ram, index, 2 * way + 1).value.to_unsigned()
+    if len(doubles) == 1:
+        bench.check(word != clean, "the cancel wrote back its hit way")
+    bench.log.info("cancel of %s in bank %d bucket %d way %d: %d double-bit event(s) naming way %d",
+                   key, bank, index, way, len(doubles), bad_way)
+
+    # The walker rewrites the corrected word, logs the bad way again and counts nothing
+    await walker_pass(bench)
+    word = bench.macro_word(ram, index, 2 * way + 1).value.to_unsigned()
+    bench.check(word == clean, f"slot word after the walker {word:#x}")
+    doubles = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start)
+    bench.check(len(doubles) >= 2 and all(f.entry == entry for f in doubles), f"double-bit events {doubles}")
+    bench.check(not bench.faults_of(CAUSE_ECC_SINGLE, TBL_ORDER_KEY, start), "the walker counted next to a bad word")
+
+    # Clearing the bad way ends the events
+    response = await clear_way(bench, bank, index, bad_way, lambda _: bench.model.clear_way(bank, index, bad_way))
+    bench.check(response is not None and response[1] == HST_ECC, f"clear of the bad way: {response}")
+    after = bench.cycle
+    await walker_pass(bench)
+    bench.check(not bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, after), "events after the clear")
+    bench.send_match(MK_CANCEL_ACK, key)
+    await bench.run_until_idle()
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_key_error_banks(dut):
+    """Uncorrectable words in two banks of one read: the lowest bank is logged first, the other after its clear."""
+    bench = await new_bench(dut)
+    index = 77
+    start = bench.cycle
+    await bench.flip(bench.key_ram(1), index, 2 * 1 + 1, [3, 9])
+    await bench.flip(bench.key_ram(3), index, 2 * 0, [1, 30])
+    await bench.flip(bench.key_ram(3), index, 2 * 2 + 1, [0, 7])
+    low = key_entry(bench, 1, index, [1])
+    high = key_entry(bench, 3, index, [0, 2])
+    await walker_pass(bench)
+    events = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, start)
+    bench.check(bool(events) and all(f.entry == low for f in events), f"events {events}, expected entry {low:#x}")
+    bench.log.info("walker reads of bucket %d logged %d time(s) as entry %#x", index, len(events), low)
+
+    # The clear's own read leaves its way out and logs bank 3; later reads do the same
+    cleared = bench.cycle
+    response = await clear_way(bench, 1, index, 1, lambda _: bench.model.clear_way(1, index, 1))
+    bench.check(response is not None and response[1] == HST_ECC, f"clear of bank 1 way 1: {response}")
+    await walker_pass(bench)
+    events = bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, cleared)
+    bench.check(bool(events) and all(f.entry == high for f in events), f"events {events}, expected entry {high:#x}")
+    bench.log.info("after the clear, reads logged %d time(s) as entry %#x", len(events), high)
+
+    for way in (0, 2):
+        response = await clear_way(bench, 3, index, way, lambda _, way=way: bench.model.clear_way(3, index, way))
+        bench.check(response is not None and response[1] == HST_ECC, f"clear of bank 3 way {way}: {response}")
+    quiet = bench.cycle
+    await walker_pass(bench)
+    bench.check(not bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, quiet), "events after every clear")
+    bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_key_clear_pending(dut):
+    """A match reads a bucket while a clear of its uncorrectable way is pending, and logs the way."""
+    bench = await new_bench(dut)
+    bank, index, way = 2, 130, 1
+    reader = fresh_keys(bench, {bank: index}, 1)[0]
+    await bench.flip(bench.key_ram(bank), index, 2 * way + 1, [4, 11])
+    await bench.step(1)
+    request = bench.host(HOP_CLEAR_WAY, (bank << bench.bucket_w) | index, TBL_ORDER_KEY, key=way,
+                         on_response=lambda _: bench.model.clear_way(bank, index, way))
+    await bench.step(1)
+    sent = request["sent"]
+
+    # The match takes the key port first, two cycles before the clear's own lookup
+    lookup = sent + 2 + ((sent + 2) & 1)
+    match = bench.send_match(MK_ACK_NEW, reader, at=sent + 2, expect={"found": 0, "applied": 0, "error": 1})
+    for _ in range(60):
+        await bench.step()
+        if request["response"] is not None:
+            break
+    await bench.step(10)
+    response = request["response"]
+    bench.check(response is not None and response[1] == HST_ECC, f"clear response {response}")
+    bench.check(match.issue == lookup + 2, f"match issued in {match.issue}, lookup expected in {lookup}")
+    events = [f for f in bench.faults_of(CAUSE_ECC_DOUBLE, TBL_ORDER_KEY, lookup + 2)
+              if response is None or f.cycle <= response[0]]
+    bench.check(len(events) == 1 and events[0].entry == key_entry(bench, bank, index, [way]),
+                f"events while the clear was pending {events}")
+    bench.log.info("match lookup in %d, clear response in %s, events %s", lookup, response and response[0], events)
     bench.finish()
 
 

@@ -58,6 +58,11 @@ CORE_TESTS = [
     "test_list_scrub",
     "test_clear_way",
     "test_clear_way_race",
+    "test_key_adjacent_inserts",
+    "test_key_hit_after_insert",
+    "test_key_errors_in_bucket",
+    "test_key_error_banks",
+    "test_key_clear_pending",
 ]
 
 SIZES = {
