@@ -476,11 +476,11 @@ the record's next lookup loads two cycles later at the earliest.
 
 A key write that lands on a held bucket fills or empties ways in the
 record's state. A filled way is taken, and it matches when it holds the
-record's own key, in which case the record takes the slot from the write.
-An emptied way is free and matches nothing. The write leaves every other
-word of the bucket as it was, so the state of those ways stands, and the
-auxiliary record drops the flags of the words the write covers. The search results
-(hit and slot, a poisoned way that could hold the key, a full set of
+record's own key, in which case the record takes the slot from the write. An
+emptied way is free and matches nothing. The write leaves every other word
+of the bucket as it was, so the state of those ways stands, and the
+auxiliary record drops the flags of the words the write covers. The search
+results (hit and slot, a poisoned way that could hold the key, a full set of
 buckets, the way a clear names) include the write in progress and, in the
 cycle after the lookup, the words being loaded. No result is used in that
 cycle. The least loaded bank and its lowest free way are picked once, in the

@@ -45,7 +45,7 @@ ASAP7 with its SRAM macros.
   fills, cancel-acks (the exchange's own and answers to the gate's) and
   rejects.
 - Outbound sequence numbers stamped per session and stream.
-- SECDED on every table word, with every corrected word counted, scrubbers,
+- SECDED on every table word, with corrected words counted, scrubbers,
   an age queue for unanswered requests, fail-closed reject-new with a
   16-entry error log, snapshot and restore with a delta tracker, and a
   recovery command.
@@ -227,21 +227,19 @@ been measured again.
   written back by every op: 56 decoders (about 13,300 cells), 56 write
   encoders (about 4,000) and four copies of both sets that carry the words
   as read to the write cycle (7,200 flops). The exposure table is about
-  14,000 cells. In `ptr_ord`, every key word now has its own write enable
-  and a record keeps per-way search state rather than whole buckets, but
-  each of the five records still holds the 816 field bits of the words its
-  lookup may have corrected, because a corrected word goes back whole when
-  the record commits. Synthesized with its submodules kept, `ptr_ord` has
-  74,512 cells (93,741 before): each record about 4,600 (8,453 before), the
-  key table with its SECDED coders and search 14,171, the data-table
-  pipeline 12,679, the six fault queues 7,904 and the key write-back stage
-  6,144. The `make gls` and `make synth` figures above were taken before
+  14,000 cells. In `ptr_ord`, every key word has its own write enable, and
+  only the auxiliary record (host commands and the walker) holds the words
+  its lookup corrected. The records of order slots and matches keep per-way
+  search state and write only the ways they fill or empty, and the
+  least-loaded placement is built once, in the write stage. The flow's
+  figure has not been taken again. A rough synthesis of the unit alone
+  (`read_slang` at the minimum sizes, `synth -flatten`) gave 51,197 generic
+  cells before this change and 39,867 after, or 52,326 and 40,045 after
+  mapping to the ASAP7 libraries, so about 46,000 is expected in the flow's
+  count. What is left is the key table's 32 decoders and 32 encoders, the
+  data-table pipeline and the six fault queues. The `make gls` and
+  `make synth` figures above were taken before
   these changes. No size below the minimum has been tried.
-- Order key write-back: a key word that turns bad between the lookups of
-  two records on the same bucket is seen only by the second, and is
-  written back when that record commits. The first record's writes leave
-  it as it is, where they used to rewrite the whole bucket, so a lookup in
-  between counts the error again.
 - Earlier layout attempts found four failing paths, and each is now fixed
   in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
   registered from next state in `ptr_egress`, the egress payload beats are
@@ -296,19 +294,14 @@ been measured again.
   Only a fill has been tested this way. An ack, cancel-ack or exchange
   reject takes the same path in `ptr_fb`, which drops the frame before its
   type matters.
-- A single-bit error in an order-key way is counted twice in
-  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
-  cycles of each other. The later op should see the earlier op's write-back
-  as it sees every other earlier change, and the counter should rise once
-  for the one corrected word. Both ops use the corrected word and the word
-  reads back corrected, so only the counter is wrong. `key_single_count_once`
-  is marked as an expected failure for this: a duplicate new order and a
-  partial fill on one bucket, matched 2 cycles after and 2 cycles before
-  the order's `c12`, add 2 for each error. The position table counts the
-  same pattern once (`position_single_neighbours`).
-- The error log gives the bank and bucket of an order-key error but not its
-  way, so the host must know which way to clear, and clearing a good way
-  deletes its order.
+- `key_single_count_once` still expects each order op and match to write
+  back the key words it corrected, which the specification no longer asks.
+  The count is now made by each read whose set holds the word, and only
+  the walker, an invalidate and a clear way write a corrected word back.
+  For its error, in a way that neither the duplicate order nor the fill
+  holds, the rule gives a rise of exactly 1, from the walker's next visit,
+  and the word stays in the RAM as planted until then. The test stays
+  marked as an expected failure until its expectations follow that rule.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
