@@ -94,6 +94,8 @@ module ptr_ord #(
   localparam WORD_W = `PTR_WORD_W;
   localparam ROW_WORDS = 32;
   localparam ROW_BITS = ROW_WORDS * WORD_W;
+  localparam ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W;
+  localparam ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - WORD_W);
   localparam ROW_WAYS = ROW_WORDS / 2;
   localparam ENTRY_BITS = 8 * WORD_W;
   localparam RECORDS = 5;
@@ -168,7 +170,7 @@ module ptr_ord #(
   wire [RECORDS*SLOT_W-1:0] rec_way_slot;
   wire [RECORDS-1:0] rec_way_lost;
   wire [RECORDS-1:0] rec_way_poison;
-  wire [RECORDS*ROW_BITS-1:0] rec_row_data;
+  wire [RECORDS*ROW_CODE_BITS-1:0] rec_row_code;
   wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -176,6 +178,7 @@ module ptr_ord #(
   wire key_read_en;
   wire [BANKS*BUCKET_W-1:0] key_read_bucket;
   wire [ROW_BITS-1:0] key_read_data;
+  wire [ROW_CHECK_BITS-1:0] key_read_check;
   wire [ROW_WORDS-1:0] key_read_single;
   wire [ROW_WORDS-1:0] key_read_double;
   wire [ROW_WAYS-1:0] key_read_match;
@@ -186,7 +189,7 @@ module ptr_ord #(
   reg [`PTR_CLORD_W-1:0] key_search_clord_reg;
   wire [ROW_WORDS-1:0] key_write_en;
   wire [BANKS*BUCKET_W-1:0] key_write_bucket;
-  wire [ROW_BITS-1:0] key_write_data;
+  wire [ROW_CODE_BITS-1:0] key_write_code;
   wire key_write_insert;
   wire [3:0] key_write_insert_way;
   wire [SESSION_W-1:0] key_write_session;
@@ -453,6 +456,7 @@ module ptr_ord #(
           .alloc_clear(rec_alloc_clear[record]),
           .alloc_way(rec_alloc_clear[record] ? host_clear_way : 4'd0),
           .read_data(key_read_data),
+          .read_check(key_read_check),
           .read_single(key_read_single),
           .read_double(key_read_double),
           .read_match(key_read_match),
@@ -485,7 +489,7 @@ module ptr_ord #(
           .used(rec_used[record*ROW_WAYS+:ROW_WAYS]),
           .clear(rec_clear[record]),
           .clear_way(rec_clear_way[record*4+:4]),
-          .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
+          .row_code(rec_row_code[record*ROW_CODE_BITS+:ROW_CODE_BITS]),
           .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS])
       );
     end
@@ -524,8 +528,9 @@ module ptr_ord #(
       .search_clord(key_search_clord_reg),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
-      .write_data(key_write_data),
+      .write_code(key_write_code),
       .read_data(key_read_data),
+      .read_check(key_read_check),
       .read_single(key_read_single),
       .read_double(key_read_double),
       .read_match(key_read_match),
@@ -576,11 +581,11 @@ module ptr_ord #(
       .used(commit_used),
       .clear(commit_clear),
       .clear_way(commit_clear_way),
-      .row_data(rec_row_data[REC_AUX*ROW_BITS+:ROW_BITS]),
+      .row_code(rec_row_code[REC_AUX*ROW_CODE_BITS+:ROW_CODE_BITS]),
       .row_dirty(rec_row_dirty[REC_AUX*ROW_WORDS+:ROW_WORDS]),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
-      .write_data(key_write_data),
+      .write_code(key_write_code),
       .write_insert(key_write_insert),
       .write_insert_way(key_write_insert_way),
       .write_session(key_write_session),

@@ -7,8 +7,8 @@ module ptr_ord_key_write #(
     parameter SLOT_W = 15,
     parameter BUCKET_W = 12,
     // Derived, never overridden
-    parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
-    parameter ROW_WORDS = 4 * 4 * 2
+    parameter ROW_WORDS = 4 * 4 * 2,
+    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,13 +26,13 @@ module ptr_ord_key_write #(
     input wire [15:0] used,
     input wire clear,
     input wire [3:0] clear_way,
-    // Corrected words of the auxiliary record
-    input wire [ROW_BITS-1:0] row_data,
+    // Corrected code words of the auxiliary record
+    input wire [ROW_CODE_BITS-1:0] row_code,
     input wire [ROW_WORDS-1:0] row_dirty,
     // Word writes in the following write cycle, and the ways they fill or empty
     output wire [ROW_WORDS-1:0] write_en,
     output wire [4*BUCKET_W-1:0] write_bucket,
-    output wire [ROW_BITS-1:0] write_data,
+    output wire [ROW_CODE_BITS-1:0] write_code,
     output wire write_insert,
     output wire [3:0] write_insert_way,
     output wire [SESSION_W-1:0] write_session,
@@ -45,7 +45,8 @@ module ptr_ord_key_write #(
   localparam WAYS = 4;
   localparam ROW_WAYS = 16;
   localparam WORD_W = `PTR_WORD_W;
-  localparam WAY_BITS = 2 * WORD_W;
+  localparam CODE_W = `PTR_CODE_W;
+  localparam WAY_CODE_BITS = 2 * CODE_W;
 
   // Second word of a way
   localparam WAY_SLOT_LSB = 0;
@@ -78,9 +79,10 @@ module ptr_ord_key_write #(
   reg [SLOT_W-1:0] slot_reg;
   reg [ROW_WAYS-1:0] empty_reg;
 
-  reg [WAY_BITS-1:0] entry;
-  reg [ROW_BITS-1:0] write_data_value;
-  integer data_way;
+  reg [WORD_W-1:0] entry_word1;
+  wire [WAY_CODE_BITS-1:0] entry_code;
+  reg [ROW_CODE_BITS-1:0] write_code_value;
+  integer code_way;
 
   // Pick the least loaded bank and its first free way
   always @(*) begin
@@ -149,29 +151,39 @@ module ptr_ord_key_write #(
     end
   end
 
-  // Build the new way
+  // Build and encode the new way
   always @(*) begin
-    entry = {WAY_BITS{1'b0}};
-    entry[0+:WORD_W] = clord_reg;
-    entry[WORD_W+WAY_SLOT_LSB+:SLOT_W] = slot_reg;
-    entry[WORD_W+WAY_SESSION_LSB+:SESSION_W] = session_reg;
-    entry[WORD_W+WAY_VALID_BIT] = 1'b1;
+    entry_word1 = {WORD_W{1'b0}};
+    entry_word1[WAY_SLOT_LSB+:SLOT_W] = slot_reg;
+    entry_word1[WAY_SESSION_LSB+:SESSION_W] = session_reg;
+    entry_word1[WAY_VALID_BIT] = 1'b1;
   end
 
-  // Write emptied ways as zero, the filled way as the new entry, and
-  // corrected words as the auxiliary record holds them. That record loads
-  // again two cycles after this write at the earliest.
+  ptr_secded_enc u_enc_clord (
+      .data(clord_reg),
+      .code(entry_code[0+:CODE_W])
+  );
+
+  ptr_secded_enc u_enc_slot (
+      .data(entry_word1),
+      .code(entry_code[CODE_W+:CODE_W])
+  );
+
+  // Write emptied ways as the zero code word, the filled way as the new
+  // entry, and corrected words as the auxiliary record holds them. That
+  // record loads again two cycles after this write at the earliest.
   always @(*) begin
-    for (data_way = 0; data_way < ROW_WAYS; data_way = data_way + 1) begin
-      write_data_value[data_way*WAY_BITS+:WAY_BITS] =
-          empty_reg[data_way] ? {WAY_BITS{1'b0}} :
-          (insert_reg && (insert_way_reg == data_way[3:0])) ? entry : row_data[data_way*WAY_BITS+:WAY_BITS];
+    for (code_way = 0; code_way < ROW_WAYS; code_way = code_way + 1) begin
+      write_code_value[code_way*WAY_CODE_BITS+:WAY_CODE_BITS] =
+          empty_reg[code_way] ? {WAY_CODE_BITS{1'b0}} :
+          (insert_reg && (insert_way_reg == code_way[3:0])) ? entry_code :
+          row_code[code_way*WAY_CODE_BITS+:WAY_CODE_BITS];
     end
   end
 
   assign write_en = write_en_reg;
   assign write_bucket = bucket_reg;
-  assign write_data = write_data_value;
+  assign write_code = write_code_value;
   assign write_insert = insert_reg;
   assign write_insert_way = insert_way_reg;
   assign write_session = session_reg;

@@ -9,7 +9,9 @@ module ptr_ord_keys #(
     // Derived, never overridden
     parameter BUCKET_W  = $clog2(BUCKETS),
     parameter ROW_BITS  = 4 * 4 * 2 * `PTR_WORD_W,
-    parameter ROW_WORDS = 4 * 4 * 2
+    parameter ROW_WORDS = 4 * 4 * 2,
+    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W,
+    parameter ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - `PTR_WORD_W)
 ) (
     input wire clk,
     // Init sweep
@@ -21,12 +23,13 @@ module ptr_ord_keys #(
     // Key searched in the read data, the cycle after read_en
     input wire [SESSION_W-1:0] search_session,
     input wire [`PTR_CLORD_W-1:0] search_clord,
-    // Word writes, one bucket per bank
+    // Code word writes, one bucket per bank
     input wire [ROW_WORDS-1:0] write_en,
     input wire [4*BUCKET_W-1:0] write_bucket,
-    input wire [ROW_BITS-1:0] write_data,
+    input wire [ROW_CODE_BITS-1:0] write_code,
     // Decoded read data and its search, the cycle after read_en
     output wire [ROW_BITS-1:0] read_data,
+    output wire [ROW_CHECK_BITS-1:0] read_check,
     output wire [ROW_WORDS-1:0] read_single,
     output wire [ROW_WORDS-1:0] read_double,
     output wire [15:0] read_match,
@@ -38,6 +41,7 @@ module ptr_ord_keys #(
   localparam BANKS = 4;
   localparam WORD_W = `PTR_WORD_W;
   localparam CODE_W = `PTR_CODE_W;
+  localparam CHECK_W = CODE_W - WORD_W;
   localparam BANK_WORDS = ROW_WORDS / BANKS;
   localparam BANK_CODE_BITS = BANK_WORDS * CODE_W;
   localparam ROW_WAYS = ROW_WORDS / 2;
@@ -63,7 +67,6 @@ module ptr_ord_keys #(
   genvar word;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [BANK_CODE_BITS-1:0] write_code;
       wire [BANK_CODE_BITS-1:0] read_code;
       wire [BANK_WORDS-1:0] bank_write;
       wire ram_en;
@@ -71,14 +74,19 @@ module ptr_ord_keys #(
       wire [BUCKET_W-1:0] ram_addr;
       wire [BANK_CODE_BITS-1:0] ram_wdata;
 
-      // Encode and decode every word of the bucket
+      // Decode every word of the bucket
       for (word = 0; word < BANK_WORDS; word = word + 1) begin : g_word
         localparam ROW_WORD = bank * BANK_WORDS + word;
 
-        ptr_secded_enc u_enc (
-            .data(write_data[ROW_WORD*WORD_W+:WORD_W]),
-            .code(write_code[word*CODE_W+:CODE_W])
-        );
+        wire [WORD_W-1:0] stored_data;
+        wire [CHECK_W-1:0] stored_check;
+        // Only the check bits of the recoded word are used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CODE_W-1:0] recoded;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign stored_data  = read_code[word*CODE_W+:WORD_W];
+        assign stored_check = read_code[word*CODE_W+WORD_W+:CHECK_W];
 
         ptr_secded_dec u_dec (
             .code(read_code[word*CODE_W+:CODE_W]),
@@ -86,6 +94,18 @@ module ptr_ord_keys #(
             .single_error(read_single[ROW_WORD]),
             .double_error(read_double[ROW_WORD])
         );
+
+        // Correct the check bits for a write-back without an encoder. A word
+        // whose data bit flipped keeps its stored check bits, and any other
+        // correctable word takes those of its data, which the decoder has
+        // already computed.
+        ptr_secded_enc u_recode (
+            .data(stored_data),
+            .code(recoded)
+        );
+
+        assign read_check[ROW_WORD*CHECK_W+:CHECK_W] =
+            (read_data[ROW_WORD*WORD_W+:WORD_W] != stored_data) ? stored_check : recoded[WORD_W+:CHECK_W];
       end
 
       // Sweep, write or read the bank
@@ -96,7 +116,7 @@ module ptr_ord_keys #(
       assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write;
       assign ram_addr = init_write ? init_index :
           |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
-      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} : write_code;
+      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} : write_code[bank*BANK_CODE_BITS+:BANK_CODE_BITS];
 
       ptr_ram #(
           .DEPTH(BUCKETS),

@@ -9,7 +9,9 @@ module ptr_ord_record #(
     parameter KEEP_WORDS = 0,
     // Derived, never overridden
     parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
-    parameter ROW_WORDS = 4 * 4 * 2
+    parameter ROW_WORDS = 4 * 4 * 2,
+    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W,
+    parameter ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - `PTR_WORD_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,6 +24,7 @@ module ptr_ord_record #(
     input wire [3:0] alloc_way,
     // Decoded key table data and its search, the cycle after alloc
     input wire [ROW_BITS-1:0] read_data,
+    input wire [ROW_CHECK_BITS-1:0] read_check,
     input wire [ROW_WORDS-1:0] read_single,
     input wire [ROW_WORDS-1:0] read_double,
     input wire [15:0] read_match,
@@ -59,7 +62,7 @@ module ptr_ord_record #(
     output wire [15:0] used,
     output wire clear,
     output wire [3:0] clear_way,
-    output wire [ROW_BITS-1:0] row_data,
+    output wire [ROW_CODE_BITS-1:0] row_code,
     output wire [ROW_WORDS-1:0] row_dirty
 );
 
@@ -67,6 +70,8 @@ module ptr_ord_record #(
   localparam WAYS = 4;
   localparam ROW_WAYS = BANKS * WAYS;
   localparam WORD_W = `PTR_WORD_W;
+  localparam CODE_W = `PTR_CODE_W;
+  localparam CHECK_W = CODE_W - WORD_W;
   localparam WAY_BITS = 2 * WORD_W;
   localparam BANK_WORDS = 2 * WAYS;
 
@@ -223,24 +228,30 @@ module ptr_ord_record #(
       localparam [ROW_BITS-1:0] ROW_FIELDS = {ROW_WAYS{WORD1_FIELDS, {WORD_W{1'b1}}}};
 
       reg [ROW_BITS-1:0] data_reg;
+      reg [ROW_CHECK_BITS-1:0] check_reg;
       reg [ROW_WORDS-1:0] dirty_reg;
+      genvar word;
 
       always @(posedge clk) begin
         if (load_reg) begin
-          data_reg <= read_data & ROW_FIELDS;
+          data_reg  <= read_data & ROW_FIELDS;
+          check_reg <= read_check;
         end
         dirty_reg <= (load_reg ? read_single : dirty_reg) & ~word_snoop;
       end
 
-      assign row_data  = data_reg;
+      for (word = 0; word < ROW_WORDS; word = word + 1) begin : g_code
+        assign row_code[word*CODE_W+:CODE_W] = {check_reg[word*CHECK_W+:CHECK_W], data_reg[word*WORD_W+:WORD_W]};
+      end
+
       assign row_dirty = dirty_reg;
     end else begin : g_no_words
       // Records of order slots and matches never write back a corrected word.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_single = &{1'b0, read_single};
+      wire unused_single = &{1'b0, read_single, read_check};
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign row_data  = {ROW_BITS{1'b0}};
+      assign row_code  = {ROW_CODE_BITS{1'b0}};
       assign row_dirty = {ROW_WORDS{1'b0}};
     end
   endgenerate

@@ -45,7 +45,7 @@ bind ptr_ord ptr_ord_checker #(
 );
 
 bind ptr_ord ptr_ord_key_write_checker #(
-    .ROW_BITS (ROW_BITS),
+    .ROW_CODE_BITS(ROW_CODE_BITS),
     .ROW_WORDS(ROW_WORDS)
 ) u_ptr_ord_key_write_checker (
     .clk(clk),
@@ -61,9 +61,9 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .way_match(u_key_write.match),
     .row_dirty(u_key_write.row_dirty),
     .update_en(u_key_write.update_en),
-    .row_data(u_key_write.row_data),
+    .row_code(u_key_write.row_code),
     .write_en(key_write_en),
-    .write_data(key_write_data)
+    .write_code(key_write_code)
 );
 
 bind ptr_ord_free ptr_free_props #(

@@ -168,7 +168,7 @@ endmodule
 
 // Key uniqueness and eviction checker of the key write stage
 module ptr_ord_key_write_checker #(
-    parameter int ROW_BITS = 1024,
+    parameter int ROW_CODE_BITS = 1248,
     parameter int ROW_WORDS = 32
 ) (
     input logic clk,
@@ -184,13 +184,13 @@ module ptr_ord_key_write_checker #(
     input logic [15:0] way_match,
     input logic [ROW_WORDS-1:0] row_dirty,
     input logic [ROW_WORDS-1:0] update_en,
-    input logic [ROW_BITS-1:0] row_data,
+    input logic [ROW_CODE_BITS-1:0] row_code,
     input logic [ROW_WORDS-1:0] write_en,
-    input logic [ROW_BITS-1:0] write_data
+    input logic [ROW_CODE_BITS-1:0] write_code
 );
 
   localparam int WAYS = 16;
-  localparam int WAY_BITS = 64;
+  localparam int WAY_BITS = 78;
 
   logic [WAYS-1:0] way_changed;
   logic [WAYS-1:0] way_written;
@@ -207,7 +207,7 @@ module ptr_ord_key_write_checker #(
       way_changed[way] = |(update_en[2*way+:2] & ~(commit_scrub ? row_dirty[2*way+:2] : 2'b00));
       way_written[way] = |update_en[2*way+:2];
       way_whole[way] = &update_en[2*way+:2];
-      way_kept[way] = write_data[way*WAY_BITS+:WAY_BITS] == row_data[way*WAY_BITS+:WAY_BITS];
+      way_kept[way] = write_code[way*WAY_BITS+:WAY_BITS] == row_code[way*WAY_BITS+:WAY_BITS];
     end
   end
 
@@ -222,7 +222,7 @@ module ptr_ord_key_write_checker #(
   clear_empties_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && clear |=> write_en[2*$past(clear_way)+:2] == 2'b11 &&
-      write_data[$past(clear_way)*WAY_BITS+:WAY_BITS] == '0);
+      write_code[$past(clear_way)*WAY_BITS+:WAY_BITS] == '0);
 
   clear_only_its_way :
   assert property (@(posedge clk) disable iff (!rst_n)
