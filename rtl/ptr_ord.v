@@ -95,7 +95,6 @@ module ptr_ord #(
   localparam ROW_WORDS = 32;
   localparam ROW_BITS = ROW_WORDS * WORD_W;
   localparam ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W;
-  localparam ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - WORD_W);
   localparam ROW_WAYS = ROW_WORDS / 2;
   localparam ENTRY_BITS = 8 * WORD_W;
   localparam RECORDS = 5;
@@ -163,22 +162,18 @@ module ptr_ord #(
   wire [RECORDS*SESSION_W-1:0] rec_alloc_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_alloc_clord;
   wire [RECORDS-1:0] rec_alloc_clear;
-  // Only the auxiliary record serves clears and scrubs, so the others leave
-  // these open.
+  // Only the auxiliary record serves clears, so the others leave these open.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RECORDS-1:0] rec_way_valid;
   wire [RECORDS*SLOT_W-1:0] rec_way_slot;
   wire [RECORDS-1:0] rec_way_lost;
   wire [RECORDS-1:0] rec_way_poison;
-  wire [RECORDS*ROW_CODE_BITS-1:0] rec_row_code;
-  wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Key table and its write bus
   wire key_read_en;
   wire [BANKS*BUCKET_W-1:0] key_read_bucket;
   wire [ROW_BITS-1:0] key_read_data;
-  wire [ROW_CHECK_BITS-1:0] key_read_check;
   wire [ROW_WORDS-1:0] key_read_single;
   wire [ROW_WORDS-1:0] key_read_double;
   wire [ROW_WAYS-1:0] key_read_match;
@@ -331,18 +326,20 @@ module ptr_ord #(
   assign slot_start = slot_valid && !slot_gen && init_done_reg;
   assign order_track = track_issue_cycle[1];
 
-  // Key port, read cycles: match, then order, then host, then walker
+  // Key port, read cycles: match, then order, then host, then walker. The
+  // auxiliary record writes its corrected words back in the cycle after its
+  // lookup, so it never looks up while a commit takes that write cycle.
   assign match_lookup = read_cycle && init_done_reg && match_valid && !match_busy_reg;
   assign order_lookup[0] = read_cycle && track_want_lookup[0] && !match_lookup;
   assign order_lookup[1] = read_cycle && track_want_lookup[1] && !match_lookup;
   assign any_lookup_first = match_lookup || (|order_lookup);
-  assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first;
+  assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first && !key_commit;
 
   // Data slot, read cycles: order, then match, then host, then walker
   assign match_issue = read_cycle && match_busy_reg && !op_valid;
   assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue;
   assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !host_want_slot;
-  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup;
+  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup && !key_commit;
 
   assign match_ready = match_issue;
 
@@ -444,8 +441,7 @@ module ptr_ord #(
       ptr_ord_record #(
           .SESSION_W(SESSION_W),
           .SLOT_W(SLOT_W),
-          .BUCKET_W(BUCKET_W),
-          .KEEP_WORDS(RECORD_ID == REC_AUX)
+          .BUCKET_W(BUCKET_W)
       ) u_record (
           .clk(clk),
           .rst_n(rst_n),
@@ -456,8 +452,6 @@ module ptr_ord #(
           .alloc_clear(rec_alloc_clear[record]),
           .alloc_way(rec_alloc_clear[record] ? host_clear_way : 4'd0),
           .read_data(key_read_data),
-          .read_check(key_read_check),
-          .read_single(key_read_single),
           .read_double(key_read_double),
           .read_match(key_read_match),
           .read_used(key_read_used),
@@ -488,9 +482,7 @@ module ptr_ord #(
           .match(rec_match[record*ROW_WAYS+:ROW_WAYS]),
           .used(rec_used[record*ROW_WAYS+:ROW_WAYS]),
           .clear(rec_clear[record]),
-          .clear_way(rec_clear_way[record*4+:4]),
-          .row_code(rec_row_code[record*ROW_CODE_BITS+:ROW_CODE_BITS]),
-          .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS])
+          .clear_way(rec_clear_way[record*4+:4])
       );
     end
   endgenerate
@@ -520,9 +512,11 @@ module ptr_ord #(
       .SLOT_W   (SLOT_W)
   ) u_keys (
       .clk(clk),
+      .rst_n(rst_n),
       .init_write(init_write),
       .init_index(init_index_reg[BUCKET_W-1:0]),
       .read_en(key_read_en),
+      .read_scrub(rec_alloc[REC_AUX]),
       .read_bucket(key_read_bucket),
       .search_session(key_search_session_reg),
       .search_clord(key_search_clord_reg),
@@ -530,7 +524,6 @@ module ptr_ord #(
       .write_bucket(key_write_bucket),
       .write_code(key_write_code),
       .read_data(key_read_data),
-      .read_check(key_read_check),
       .read_single(key_read_single),
       .read_double(key_read_double),
       .read_match(key_read_match),
@@ -570,7 +563,6 @@ module ptr_ord #(
       .clk(clk),
       .rst_n(rst_n),
       .commit(key_commit),
-      .commit_scrub(commit_record == REC_AUX),
       .commit_insert(commit_insert),
       .commit_slot(supply_slot),
       .commit_delete(commit_delete),
@@ -581,8 +573,6 @@ module ptr_ord #(
       .used(commit_used),
       .clear(commit_clear),
       .clear_way(commit_clear_way),
-      .row_code(rec_row_code[REC_AUX*ROW_CODE_BITS+:ROW_CODE_BITS]),
-      .row_dirty(rec_row_dirty[REC_AUX*ROW_WORDS+:ROW_WORDS]),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
       .write_code(key_write_code),

@@ -14,7 +14,6 @@ module ptr_ord_key_write #(
     input wire rst_n,
     // Commit of one record's op, X2
     input wire commit,
-    input wire commit_scrub,
     input wire commit_insert,
     input wire [SLOT_W-1:0] commit_slot,
     input wire commit_delete,
@@ -26,9 +25,6 @@ module ptr_ord_key_write #(
     input wire [15:0] used,
     input wire clear,
     input wire [3:0] clear_way,
-    // Corrected code words of the auxiliary record
-    input wire [ROW_CODE_BITS-1:0] row_code,
-    input wire [ROW_WORDS-1:0] row_dirty,
     // Word writes in the following write cycle, and the ways they fill or empty
     output wire [ROW_WORDS-1:0] write_en,
     output wire [4*BUCKET_W-1:0] write_bucket,
@@ -120,11 +116,11 @@ module ptr_ord_key_write #(
     end
   end
 
-  // Write both words of a changed way, and the corrected words of a scrub
+  // Write both words of a changed way
   genvar word;
   generate
     for (word = 0; word < ROW_WORDS; word = word + 1) begin : g_word
-      assign update_en[word] = commit && (written[word/2] || (commit_scrub && row_dirty[word]));
+      assign update_en[word] = commit && written[word/2];
     end
   endgenerate
 
@@ -169,15 +165,12 @@ module ptr_ord_key_write #(
       .code(entry_code[CODE_W+:CODE_W])
   );
 
-  // Write emptied ways as the zero code word, the filled way as the new
-  // entry, and corrected words as the auxiliary record holds them. That
-  // record loads again two cycles after this write at the earliest.
+  // Write emptied ways as the zero code word and the filled way as the new
+  // entry. No other way is enabled.
   always @(*) begin
     for (code_way = 0; code_way < ROW_WAYS; code_way = code_way + 1) begin
       write_code_value[code_way*WAY_CODE_BITS+:WAY_CODE_BITS] =
-          empty_reg[code_way] ? {WAY_CODE_BITS{1'b0}} :
-          (insert_reg && (insert_way_reg == code_way[3:0])) ? entry_code :
-          row_code[code_way*WAY_CODE_BITS+:WAY_CODE_BITS];
+          empty_reg[code_way] ? {WAY_CODE_BITS{1'b0}} : entry_code;
     end
   end
 

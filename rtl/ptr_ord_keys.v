@@ -10,15 +10,16 @@ module ptr_ord_keys #(
     parameter BUCKET_W  = $clog2(BUCKETS),
     parameter ROW_BITS  = 4 * 4 * 2 * `PTR_WORD_W,
     parameter ROW_WORDS = 4 * 4 * 2,
-    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W,
-    parameter ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - `PTR_WORD_W)
+    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W
 ) (
     input wire clk,
+    input wire rst_n,
     // Init sweep
     input wire init_write,
     input wire [BUCKET_W-1:0] init_index,
     // Lookup of one bucket in every bank
     input wire read_en,
+    input wire read_scrub,
     input wire [4*BUCKET_W-1:0] read_bucket,
     // Key searched in the read data, the cycle after read_en
     input wire [SESSION_W-1:0] search_session,
@@ -29,7 +30,6 @@ module ptr_ord_keys #(
     input wire [ROW_CODE_BITS-1:0] write_code,
     // Decoded read data and its search, the cycle after read_en
     output wire [ROW_BITS-1:0] read_data,
-    output wire [ROW_CHECK_BITS-1:0] read_check,
     output wire [ROW_WORDS-1:0] read_single,
     output wire [ROW_WORDS-1:0] read_double,
     output wire [15:0] read_match,
@@ -52,6 +52,9 @@ module ptr_ord_keys #(
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
+  reg scrub_reg;
+  reg [4*BUCKET_W-1:0] scrub_bucket_reg;
+
   reg [ROW_WAYS-1:0] match_value;
   reg [ROW_WAYS-1:0] used_value;
   reg [ROW_WAYS-1:0] maybe_value;
@@ -63,12 +66,29 @@ module ptr_ord_keys #(
   reg session_equal;
   integer search_way;
 
+  // Hold a scrubbing lookup for its write-back in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_reg <= 1'b0;
+    end else begin
+      scrub_reg <= read_en && read_scrub;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      scrub_bucket_reg <= read_bucket;
+    end
+  end
+
   genvar bank;
   genvar word;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [BANK_CODE_BITS-1:0] read_code;
+      wire [BANK_CODE_BITS-1:0] fixed_code;
       wire [BANK_WORDS-1:0] bank_write;
+      wire [BANK_WORDS-1:0] scrub_write;
       wire ram_en;
       wire [BANK_WORDS-1:0] ram_we;
       wire [BUCKET_W-1:0] ram_addr;
@@ -104,19 +124,26 @@ module ptr_ord_keys #(
             .code(recoded)
         );
 
-        assign read_check[ROW_WORD*CHECK_W+:CHECK_W] =
-            (read_data[ROW_WORD*WORD_W+:WORD_W] != stored_data) ? stored_check : recoded[WORD_W+:CHECK_W];
+        assign fixed_code[word*CODE_W+:CODE_W] = {
+          (read_data[ROW_WORD*WORD_W+:WORD_W] != stored_data) ? stored_check : recoded[WORD_W+:CHECK_W],
+          read_data[ROW_WORD*WORD_W+:WORD_W]
+        };
       end
 
-      // Sweep, write or read the bank
+      // Sweep, write, scrub or read the bank
       // Each code word is one macro column with its own write enable, so a
-      // write touches only the words it names.
+      // write touches only the words it names. A scrubbing lookup is never
+      // granted in a cycle whose commit writes in the next one, so its
+      // corrected words go straight back from the decoders.
       assign bank_write = write_en[bank*BANK_WORDS+:BANK_WORDS];
-      assign ram_en = init_write || |bank_write || read_en;
-      assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write;
+      assign scrub_write = {BANK_WORDS{scrub_reg}} & read_single[bank*BANK_WORDS+:BANK_WORDS];
+      assign ram_en = init_write || |bank_write || |scrub_write || read_en;
+      assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write | scrub_write;
       assign ram_addr = init_write ? init_index :
-          |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
-      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} : write_code[bank*BANK_CODE_BITS+:BANK_CODE_BITS];
+          |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] :
+          scrub_reg ? scrub_bucket_reg[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
+      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} :
+          |bank_write ? write_code[bank*BANK_CODE_BITS+:BANK_CODE_BITS] : fixed_code;
 
       ptr_ram #(
           .DEPTH(BUCKETS),

@@ -6,12 +6,9 @@ module ptr_ord_record #(
     parameter SESSION_W = 10,
     parameter SLOT_W = 15,
     parameter BUCKET_W = 12,
-    parameter KEEP_WORDS = 0,
     // Derived, never overridden
     parameter ROW_BITS = 4 * 4 * 2 * `PTR_WORD_W,
-    parameter ROW_WORDS = 4 * 4 * 2,
-    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W,
-    parameter ROW_CHECK_BITS = ROW_WORDS * (`PTR_CODE_W - `PTR_WORD_W)
+    parameter ROW_WORDS = 4 * 4 * 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,8 +21,6 @@ module ptr_ord_record #(
     input wire [3:0] alloc_way,
     // Decoded key table data and its search, the cycle after alloc
     input wire [ROW_BITS-1:0] read_data,
-    input wire [ROW_CHECK_BITS-1:0] read_check,
-    input wire [ROW_WORDS-1:0] read_single,
     input wire [ROW_WORDS-1:0] read_double,
     input wire [15:0] read_match,
     input wire [15:0] read_used,
@@ -55,29 +50,24 @@ module ptr_ord_record #(
     output wire [SLOT_W-1:0] way_slot,
     output wire way_lost,
     output wire way_poison,
-    // Search results for the write stage, and the corrected words still to go back
+    // Search results for the write stage
     output wire [SESSION_W-1:0] key_session,
     output wire [`PTR_CLORD_W-1:0] key_clord,
     output wire [15:0] match,
     output wire [15:0] used,
     output wire clear,
-    output wire [3:0] clear_way,
-    output wire [ROW_CODE_BITS-1:0] row_code,
-    output wire [ROW_WORDS-1:0] row_dirty
+    output wire [3:0] clear_way
 );
 
   localparam BANKS = 4;
   localparam WAYS = 4;
   localparam ROW_WAYS = BANKS * WAYS;
   localparam WORD_W = `PTR_WORD_W;
-  localparam CODE_W = `PTR_CODE_W;
-  localparam CHECK_W = CODE_W - WORD_W;
   localparam WAY_BITS = 2 * WORD_W;
   localparam BANK_WORDS = 2 * WAYS;
 
   // Second word of a way
   localparam WAY_SLOT_LSB = 0;
-  localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
 
   reg busy_reg;
@@ -216,45 +206,6 @@ module ptr_ord_record #(
     way_slot_reg   <= way_slot_next;
     way_poison_reg <= way_poison_next;
   end
-
-  // Keep the corrected words for the write-back of a scrub
-  generate
-    if (KEEP_WORDS != 0) begin : g_words
-      // Only the key, slot, session and valid bits of a way are ever read,
-      // so a corrected word is kept and written back with the other bits zero.
-      localparam [WORD_W-1:0] SLOT_FIELD = (32'd1 << SLOT_W) - 32'd1;
-      localparam [WORD_W-1:0] SESSION_FIELD = ((32'd1 << SESSION_W) - 32'd1) << WAY_SESSION_LSB;
-      localparam [WORD_W-1:0] WORD1_FIELDS = SLOT_FIELD | SESSION_FIELD | (32'd1 << WAY_VALID_BIT);
-      localparam [ROW_BITS-1:0] ROW_FIELDS = {ROW_WAYS{WORD1_FIELDS, {WORD_W{1'b1}}}};
-
-      reg [ROW_BITS-1:0] data_reg;
-      reg [ROW_CHECK_BITS-1:0] check_reg;
-      reg [ROW_WORDS-1:0] dirty_reg;
-      genvar word;
-
-      always @(posedge clk) begin
-        if (load_reg) begin
-          data_reg  <= read_data & ROW_FIELDS;
-          check_reg <= read_check;
-        end
-        dirty_reg <= (load_reg ? read_single : dirty_reg) & ~word_snoop;
-      end
-
-      for (word = 0; word < ROW_WORDS; word = word + 1) begin : g_code
-        assign row_code[word*CODE_W+:CODE_W] = {check_reg[word*CHECK_W+:CHECK_W], data_reg[word*WORD_W+:WORD_W]};
-      end
-
-      assign row_dirty = dirty_reg;
-    end else begin : g_no_words
-      // Records of order slots and matches never write back a corrected word.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_single = &{1'b0, read_single, read_check};
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign row_code  = {ROW_CODE_BITS{1'b0}};
-      assign row_dirty = {ROW_WORDS{1'b0}};
-    end
-  endgenerate
 
   assign busy = busy_reg;
   assign hit = |match_next;

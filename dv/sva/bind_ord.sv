@@ -24,6 +24,7 @@ bind ptr_ord ptr_ord_checker #(
     .rec_busy(rec_busy),
     .rec_commit(rec_commit),
     .key_write_en(key_write_en),
+    .key_scrub(u_keys.scrub_reg),
     .match_valid(match_valid),
     .match_ready(match_ready),
     .mres_valid(mres_valid),
@@ -51,7 +52,6 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .commit(key_commit),
-    .commit_scrub(u_key_write.commit_scrub),
     .commit_insert(commit_insert),
     .commit_delete(commit_delete),
     .clear(u_key_write.clear),
@@ -59,9 +59,7 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .insert_found(u_key_write.insert_found),
     .insert_index(u_key_write.insert_index),
     .way_match(u_key_write.match),
-    .row_dirty(u_key_write.row_dirty),
     .update_en(u_key_write.update_en),
-    .row_code(u_key_write.row_code),
     .write_en(key_write_en),
     .write_code(key_write_code)
 );

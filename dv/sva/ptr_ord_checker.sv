@@ -24,6 +24,7 @@ module ptr_ord_checker #(
     input logic [RECORDS-1:0] rec_busy,
     input logic [RECORDS-1:0] rec_commit,
     input logic [31:0] key_write_en,
+    input logic key_scrub,
     // Feedback match handshake
     input logic match_valid,
     input logic match_ready,
@@ -106,6 +107,9 @@ module ptr_ord_checker #(
   key_write_in_write_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) key_write_en != '0 |-> phase);
 
+  scrub_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) key_scrub |-> key_write_en == '0);
+
   // Match results four cycles after the issue, and only then
   match_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) match_ready |-> match_valid && !phase);
@@ -174,7 +178,6 @@ module ptr_ord_key_write_checker #(
     input logic clk,
     input logic rst_n,
     input logic commit,
-    input logic commit_scrub,
     input logic commit_insert,
     input logic commit_delete,
     input logic clear,
@@ -182,9 +185,7 @@ module ptr_ord_key_write_checker #(
     input logic insert_found,
     input logic [3:0] insert_index,
     input logic [15:0] way_match,
-    input logic [ROW_WORDS-1:0] row_dirty,
     input logic [ROW_WORDS-1:0] update_en,
-    input logic [ROW_CODE_BITS-1:0] row_code,
     input logic [ROW_WORDS-1:0] write_en,
     input logic [ROW_CODE_BITS-1:0] write_code
 );
@@ -193,21 +194,17 @@ module ptr_ord_key_write_checker #(
   localparam int WAY_BITS = 78;
 
   logic [WAYS-1:0] way_changed;
-  logic [WAYS-1:0] way_written;
   logic [WAYS-1:0] way_whole;
   logic [WAYS-1:0] way_inserted;
   logic [WAYS-1:0] way_cleared;
-  logic [WAYS-1:0] way_kept;
 
-  // A write either changes a way or rewrites the corrected words of a scrub
+  // A commit writes only the ways it fills or empties
   always_comb begin
     way_inserted = commit_insert ? WAYS'(1) << insert_index : '0;
     way_cleared = clear ? WAYS'(1) << clear_way : '0;
     for (int way = 0; way < WAYS; way++) begin
-      way_changed[way] = |(update_en[2*way+:2] & ~(commit_scrub ? row_dirty[2*way+:2] : 2'b00));
-      way_written[way] = |update_en[2*way+:2];
+      way_changed[way] = |update_en[2*way+:2];
       way_whole[way] = &update_en[2*way+:2];
-      way_kept[way] = write_code[way*WAY_BITS+:WAY_BITS] == row_code[way*WAY_BITS+:WAY_BITS];
     end
   end
 
@@ -238,14 +235,7 @@ module ptr_ord_key_write_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (way_changed & ~way_inserted & ~way_cleared & ~(commit_delete ? way_match : '0)) == '0);
 
-  // An order or match writes whole changed ways and no corrected word
-  order_writes_whole_ways :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !commit_scrub |-> way_written == way_whole && way_written == way_changed);
-
-  // Corrected words of a scrub go back exactly as the record holds them
-  unchanged_ways_as_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_scrub && !clear && !commit_insert && !commit_delete |=> &way_kept);
+  whole_ways_written :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> way_changed == way_whole);
 
 endmodule
