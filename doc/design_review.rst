@@ -316,10 +316,12 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        selection of the write stage leaves about 46,000 to 50,000 cells,
        short of the aim of 40,000 for ``ptr_ord`` at the minimum sizes.
      - Medium
-     - The placement is also built once, in the write stage, rather than in
-       every record. A rough synthesis of the unit alone went from 51,197 to
-       39,867 generic cells, and from 52,326 to 40,045 cells after mapping
-       to ASAP7, which scales to about 46,000 in the flow's count. The rest
-       lies outside the records: the 32 decoders and encoders of the key
-       table, the data-table pipeline and the six fault queues.
+     - The placement is also built once, in the write stage, and the write
+       encoders went: a new way takes two encoders, and the walker or a
+       host command writes its corrected words back in the cycle after its
+       lookup, with check bits from the decoders, so that no record holds
+       words. A rough synthesis of the unit alone went from 52,326 to
+       36,031 cells after mapping to ASAP7, which scales to about 41,000 in
+       the flow's count. The rest lies outside the records: the 32 decoders
+       of the key table, the data-table pipeline and the six fault queues.
      - Cell counts in the README

@@ -450,41 +450,50 @@ model forwards whole entries, so it does not cover this scheme.
 The order key table is read ahead of its data op, because the lookup names
 the data slot. A lookup reads one bucket in every bank into one of five
 records: two for order slots, two for feedback matches and an auxiliary one
-for host commands and the walker. An order slot looks up in ``c4`` (``c6``
-when a match takes ``c4``), commits at ``c16`` and writes in ``c17``. Every
-code word of a bucket is its own macro column with its own write enable, so
-a key write touches only the words it changes. The key table decodes all 32
-words of the four buckets and searches them for the key of the lookup once,
-in the cycle after the lookup, because duplicate detection and placement
-need every way.
+for host commands and the walker. The key port grants one lookup per read
+cycle, to a match, then an order slot, then a host command, then the
+walker. An order slot looks up in ``c4`` (``c6`` when a match takes
+``c4``), commits at ``c16`` and writes in ``c17``. Every code word of a
+bucket is its own macro column with its own write enable, so a key write
+touches only the words it changes. The key table decodes all 32 words of
+the four buckets and searches them for the key of the lookup once, in the
+cycle after the lookup, because duplicate detection and placement need
+every way.
 
 A record keeps the result of each way (key match, way taken, poisoned way
 that could hold the key) and the slot of the matching way, but no key
-words. The auxiliary record also keeps the way a clear names and, because
-the walker is the scrubber of the key table, every word its lookup
-corrected with a flag for each.
+words. The auxiliary record also keeps the way a clear names.
 
 At X2 the committing record passes its search results to one write stage
 shared by all five. In the following write cycle the stage writes both
 words of each way the op changes. A filled way is built from the record's
-key and the supplied slot, and an emptied or cleared way is written as
-zero. A record of an order slot or a match writes nothing else, so a word
-that its lookup corrected stays in the RAM until the walker rewrites it. An
-auxiliary commit also writes every corrected word that no later write has
-replaced. The stage reads these from the record in the write cycle, because
-the record's next lookup loads two cycles later at the earliest.
+key and the supplied slot and encoded by the stage's two encoders, and an
+emptied or cleared way is written as the zero code word. The stage writes
+nothing else, so a word that the lookup of an order slot or a match
+corrected stays in the RAM until the walker rewrites it. The least loaded
+bank and its lowest free way are picked once, in the write stage, from the
+taken ways of the committing record.
+
+A lookup of the auxiliary record (the walker, an invalidate or a clear way)
+writes every word it corrected back in the cycle after the lookup, straight
+from the decoders. The check bits come without an encoder: a word whose
+data bit flipped keeps its stored check bits, and any other correctable
+word takes the check bits that the decoder computed from its data. That
+write cycle must be free, so the auxiliary record is not granted a lookup
+in a read cycle in which a record commits. A walker visit that misses the
+port goes on without its bucket, which the next visit reads.
 
 A key write that lands on a held bucket fills or empties ways in the
 record's state. A filled way is taken, and it matches when it holds the
-record's own key, in which case the record takes the slot from the write. An
-emptied way is free and matches nothing. The write leaves every other word
-of the bucket as it was, so the state of those ways stands, and the
-auxiliary record drops the flags of the words the write covers. The search
-results (hit and slot, a poisoned way that could hold the key, a full set of
-buckets, the way a clear names) include the write in progress and, in the
-cycle after the lookup, the words being loaded. No result is used in that
-cycle. The least loaded bank and its lowest free way are picked once, in the
-write stage, from the taken ways of the committing record.
+record's own key, in which case the record takes the slot from the write.
+An emptied way is free and matches nothing. The write leaves every other
+word of the bucket as it was, so the state of those ways stands. The search
+results (hit and slot, a poisoned way that could hold the key, a full set
+of buckets, the way a clear names) include the write in progress and, in
+the cycle after the lookup, the words being loaded. No result is used in
+that cycle. A write-back of the auxiliary record changes no way, and the
+other records already hold its words as corrected, so they do not follow
+it.
 
 A lookup raises at most one ECC event, from the words it loaded that no
 write replaced in the load cycle, leaving out the two words of the way a

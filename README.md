@@ -228,16 +228,17 @@ been measured again.
   encoders (about 4,000) and four copies of both sets that carry the words
   as read to the write cycle (7,200 flops). The exposure table is about
   14,000 cells. In `ptr_ord`, every key word has its own write enable, and
-  only the auxiliary record (host commands and the walker) holds the words
-  its lookup corrected. The records of order slots and matches keep per-way
-  search state and write only the ways they fill or empty, and the
-  least-loaded placement is built once, in the write stage. The flow's
-  figure has not been taken again. A rough synthesis of the unit alone
-  (`read_slang` at the minimum sizes, `synth -flatten`) gave 51,197 generic
-  cells before this change and 39,867 after, or 52,326 and 40,045 after
-  mapping to the ASAP7 libraries, so about 46,000 is expected in the flow's
-  count. What is left is the key table's 32 decoders and 32 encoders, the
-  data-table pipeline and the six fault queues. The `make gls` and
+  no lookup record holds key words. A commit writes only the way it fills
+  or empties, a new way from two encoders, and a lookup of the walker or a
+  host command writes its corrected words back in the next cycle with check
+  bits from the decoders. The least-loaded placement is built once, in the
+  write stage. The flow's figure has not been taken again. A rough
+  synthesis of the unit alone (`read_slang` at the minimum sizes,
+  `synth -flatten`, then mapping to the ASAP7 libraries) gave 52,326 cells
+  before this change and 36,031 after (51,197 and 37,899 generic cells), so
+  about 41,000 is expected in the flow's count. What is left is mostly the
+  key table's 32 decoders, the data-table pipeline and the six fault
+  queues. The `make gls` and
   `make synth` figures above were taken before
   these changes. No size below the minimum has been tried.
 - Earlier layout attempts found four failing paths, and each is now fixed
