@@ -115,10 +115,10 @@ module ptr_ord_keys #(
             .double_error(read_double[ROW_WORD])
         );
 
-        // Correct the check bits for a write-back without an encoder. A word
-        // whose data bit flipped keeps its stored check bits, and any other
-        // correctable word takes those of its data, which the decoder has
-        // already computed.
+        // Correct the check bits for a write-back. A word whose data bit
+        // flipped keeps its stored check bits, and any other correctable word
+        // takes those of its data. Synthesis merges this encoder with the
+        // identical one inside the decoder.
         ptr_secded_enc u_recode (
             .data(stored_data),
             .code(recoded)
