@@ -58,6 +58,7 @@ module ptr_ord_key_errors #(
   integer bank_index;
   integer split_bank;
   integer word_index;
+  integer count_word;
   integer way_index;
 
   // Follow the record loaded this cycle
@@ -95,8 +96,8 @@ module ptr_ord_key_errors #(
       kept = rec_load_kept[last_alloc_reg*ROW_WORDS+:ROW_WORDS] & ~clear_mask;
       load_bucket = rec_bucket[last_alloc_reg*BANKS*BUCKET_W+:BANKS*BUCKET_W];
     end
-    for (word_index = 0; word_index < ROW_WORDS; word_index = word_index + 1) begin
-      counted[word_index] = (last_alloc_reg == REC_AUX) || read_match[word_index/2];
+    for (count_word = 0; count_word < ROW_WORDS; count_word = count_word + 1) begin
+      counted[count_word] = (last_alloc_reg == REC_AUX) || read_match[count_word/2];
     end
     word_single = read_single & kept & counted;
     word_double = read_double & kept;
