@@ -295,14 +295,23 @@ been measured again.
   Only a fill has been tested this way. An ack, cancel-ack or exchange
   reject takes the same path in `ptr_fb`, which drops the frame before its
   type matters.
-- `key_single_count_once` still expects each order op and match to write
-  back the key words it corrected, which the specification no longer asks.
-  The count is now made by each read whose set holds the word, and only
-  the walker, an invalidate and a clear way write a corrected word back.
-  For its error, in a way that neither the duplicate order nor the fill
-  holds, the rule gives a rise of exactly 1, from the walker's next visit,
-  and the word stays in the RAM as planted until then. The test stays
-  marked as an expected failure until its expectations follow that rule.
+- Five top-level tests of the order-key table still check the rules from
+  before the order-key records lost their words. `key_single_count_once`
+  is marked as an expected failure, and the other four fail on this
+  revision, so `make coverage` fails until their expectations follow the
+  specification. Under the specification's rules
+  (a count at each read whose set holds the word, write-back only by the
+  walker, an invalidate or a clear way, and the way mask in bits 19:16 of a
+  table 11 log entry) they must expect:
+
+  | Test | What the rules give |
+  |---|---|
+  | `key_single_count_once[min]` (expected failure) | Neither the duplicate of way 0 nor the fill of way 3 counts the error in way 2. The walker's next read of the bucket index counts it once and rewrites it, so the rise is exactly 1 after that visit and 0 before, and the word stays as planted until then |
+  | `key_single_neighbours[min]` | A placement round adds 0 and a delete round 1 (the duplicate reads the error's way), and the walker adds 1 when it rewrites the word. Errors of later rounds stay in the bucket until the walker visits, so one walker read can count several, and a second error planted in the same word before that visit is uncorrectable. The words read back corrected only after the walker's visit |
+  | `key_scrub_neighbours[min]` | Each round adds exactly 1, from the walker. The walker rewrites a word in the cycle after its read, and `CNT_ECC_SINGLE` rises about five cycles later, so a counter read three cycles after the rewrite seen by backdoor misses the count |
+  | `key_double_neighbours[min]` | The log entry is the bucket's index with the bit of the poisoned way set (262,324 for way 2 of bucket index 180) |
+  | `clear_way_under_traffic[min]` | The log entries of the two cancels carry the way mask (65,656 and 65,918 for bucket indices 120 and 382), so they are no longer taken for the walker's, and the fault count falls by those two |
+
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - A mass cancel stays busy for as long as the exchange leaves one of its
