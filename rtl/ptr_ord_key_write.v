@@ -165,12 +165,12 @@ module ptr_ord_key_write #(
       .code(entry_code[CODE_W+:CODE_W])
   );
 
-  // Write emptied ways as the zero code word and the filled way as the new
-  // entry. No other way is enabled.
+  // Offer the new entry to every way, or the zero code word when the commit
+  // empties. A commit never both fills and empties, and only its own ways
+  // are enabled.
   always @(*) begin
     for (code_way = 0; code_way < ROW_WAYS; code_way = code_way + 1) begin
-      write_code_value[code_way*WAY_CODE_BITS+:WAY_CODE_BITS] =
-          empty_reg[code_way] ? {WAY_CODE_BITS{1'b0}} : entry_code;
+      write_code_value[code_way*WAY_CODE_BITS+:WAY_CODE_BITS] = insert_reg ? entry_code : {WAY_CODE_BITS{1'b0}};
     end
   end
 

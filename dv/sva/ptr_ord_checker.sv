@@ -238,4 +238,7 @@ module ptr_ord_key_write_checker #(
   whole_ways_written :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> way_changed == way_whole);
 
+  fill_or_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_insert |-> !commit_delete && !clear);
+
 endmodule
