@@ -321,7 +321,7 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
        host command writes its corrected words back in the cycle after its
        lookup, with check bits from the decoders, so that no record holds
        words. A rough synthesis of the unit alone went from 52,326 to
-       36,031 cells after mapping to ASAP7, which scales to about 41,000 in
+       35,431 cells after mapping to ASAP7, which scales to about 40,600 in
        the flow's count. The rest lies outside the records: the 32 decoders
        of the key table, the data-table pipeline and the six fault queues.
      - Cell counts in the README

@@ -235,8 +235,8 @@ been measured again.
   write stage. The flow's figure has not been taken again. A rough
   synthesis of the unit alone (`read_slang` at the minimum sizes,
   `synth -flatten`, then mapping to the ASAP7 libraries) gave 52,326 cells
-  before this change and 36,031 after (51,197 and 37,899 generic cells), so
-  about 41,000 is expected in the flow's count. What is left is mostly the
+  before this change and 35,431 after (51,197 and 36,815 generic cells), so
+  about 40,600 is expected in the flow's count. What is left is mostly the
   key table's 32 decoders, the data-table pipeline and the six fault
   queues. The `make gls` and
   `make synth` figures above were taken before
