@@ -4,11 +4,13 @@ Design review
 The plan was reviewed twice before design work by working concrete cases
 through it, with only the requirements and the plan at hand. The Murphi
 models of ``formal/murphi`` then checked the order protocol and the table
-pipeline, and two more faults came out of them. The plan for serving many
-mass-cancel scopes at once was reviewed in the same way, and its findings
-are the last rows of the table. The table lists every case that held against
-the plan, what was changed, and the test or run that covers it now. Where
-the covering test fails, the README's known-issues list says so.
+pipeline, and two more faults came out of them. The plans for serving many
+mass-cancel scopes at once, for decoding one way per position op and for
+taking the words out of the order-key records were reviewed in the same
+way, and their findings are the last rows of the table. The table lists
+every case that held against the plan, what was changed, and the test or
+run that covers it now. Where the covering test fails, the README's
+known-issues list says so.
 
 Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
 ``dv/top/test_faults.py``, unit tests by their cocotb name in ``dv/unit``.
@@ -403,3 +405,52 @@ Top-level tests are named by their pytest id in ``dv/top/test_top.py`` and
      - Low
      - One op every 16 cycles gives 262,144 cycles, a quarter of 2^20.
      - ``exp_scrub_pass``; ``scrub_period[max]``
+   * - A single-bit key word sits next to an uncorrectable word, or the
+       walker rewrites it in the cycle a reader's data arrives, or an op
+       empties its way between the walker's read and write. The plan
+       counted the word at different points in different places, so the
+       rise of ``CNT_ECC_SINGLE`` could not be predicted.
+     - Medium
+     - Every count is made by a read that raises no uncorrectable-error
+       event. It counts the corrected words of its own set (the way holding
+       the key of an order op or match, every word of a walker, invalidate
+       or clear read but the cleared way) that no key write replaced in its
+       load cycle. Write-back by the auxiliary record is separate and never
+       counts.
+     - ord unit ``test_ecc_keys`` and ``test_key_errors_in_bucket``;
+       ``key_single_count_once[min]``, whose expected rise the rule fixes
+       at 1 for each error
+   * - A feedback match takes the key port at an order's ``c4`` and the
+       walker takes ``c6``, so the order reaches ``c12`` with no lookup.
+     - Medium
+     - No design change. The key port goes to a match, an order slot, a
+       host command and the walker in that order, and a match record is
+       busy from its lookup to its issue, so an order slot always gets
+       ``c4`` or ``c6``. A walker visit without the port leaves its bucket
+       for the next visit.
+     - ``order_op_looked_up`` assertion of the ord checker in every ord
+       unit and top-level test; ord unit ``test_forwarding_distances`` and
+       ``test_key_hit_after_insert`` (matches at every distance from an
+       order)
+   * - A new order reads a bucket while a clear of an uncorrectable way of
+       it is pending. The plan left open whether that read reports the
+       way.
+     - Medium
+     - Only the clear's own read leaves out the way it clears. Every other
+       read reports it, with its bit in the way mask of the log entry,
+       until the clear's write.
+     - ord unit ``test_key_clear_pending`` (a match read between the
+       clear's read and write logs the way once and gets a table error)
+   * - Taking the words out of four records and dropping the five-way
+       selection of the write stage leaves about 46,000 to 50,000 cells,
+       short of the aim of 40,000 for ``ptr_ord`` at the minimum sizes.
+     - Medium
+     - The placement is also built once, in the write stage, and the write
+       encoders went: a new way takes two encoders, and the walker or a
+       host command writes its corrected words back in the cycle after its
+       lookup, with check bits from the decoders, so that no record holds
+       words. A rough synthesis of the unit alone went from 52,326 to
+       35,431 cells after mapping to ASAP7, which scales to about 40,600 in
+       the flow's count. The rest lies outside the records: the 32 decoders
+       of the key table, the data-table pipeline and the six fault queues.
+     - Cell counts in the README

@@ -98,6 +98,7 @@ module ptr_ord #(
   localparam WORD_W = `PTR_WORD_W;
   localparam ROW_WORDS = 32;
   localparam ROW_BITS = ROW_WORDS * WORD_W;
+  localparam ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W;
   localparam ROW_WAYS = ROW_WORDS / 2;
   localparam ENTRY_BITS = 8 * WORD_W;
   localparam RECORDS = 5;
@@ -155,16 +156,12 @@ module ptr_ord #(
   wire [RECORDS-1:0] rec_maybe;
   wire [RECORDS-1:0] rec_full;
   wire [RECORDS*SLOT_W-1:0] rec_hit_slot;
-  wire [RECORDS*BANKS-1:0] rec_load_single;
-  wire [RECORDS*BANKS-1:0] rec_load_double;
+  wire [RECORDS*ROW_WORDS-1:0] rec_load_kept;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_bucket;
-  wire [RECORDS*ROW_BITS-1:0] rec_row_data;
-  wire [RECORDS*ROW_WORDS-1:0] rec_row_dirty;
   wire [RECORDS*SESSION_W-1:0] rec_key_session;
   wire [RECORDS*`PTR_CLORD_W-1:0] rec_key_clord;
   wire [RECORDS*ROW_WAYS-1:0] rec_match;
-  wire [RECORDS-1:0] rec_insert_found;
-  wire [RECORDS*4-1:0] rec_insert_index;
+  wire [RECORDS*ROW_WAYS-1:0] rec_used;
   wire [RECORDS-1:0] rec_clear;
   wire [RECORDS*4-1:0] rec_clear_way;
   wire [RECORDS*BANKS*BUCKET_W-1:0] rec_alloc_bucket;
@@ -193,7 +190,7 @@ module ptr_ord #(
   reg [`PTR_CLORD_W-1:0] key_search_clord_reg;
   wire [ROW_WORDS-1:0] key_write_en;
   wire [BANKS*BUCKET_W-1:0] key_write_bucket;
-  wire [ROW_BITS-1:0] key_write_data;
+  wire [ROW_CODE_BITS-1:0] key_write_code;
   wire key_write_insert;
   wire [3:0] key_write_insert_way;
   wire [SESSION_W-1:0] key_write_session;
@@ -201,12 +198,10 @@ module ptr_ord #(
   wire [SLOT_W-1:0] key_write_slot;
   wire [ROW_WAYS-1:0] key_write_empty;
   wire key_commit;
-  reg [ROW_WORDS-1:0] commit_row_dirty;
   reg [SESSION_W-1:0] commit_key_session;
   reg [`PTR_CLORD_W-1:0] commit_key_clord;
   reg [ROW_WAYS-1:0] commit_match;
-  reg commit_insert_found;
-  reg [3:0] commit_insert_index;
+  reg [ROW_WAYS-1:0] commit_used;
   reg commit_clear;
   reg [3:0] commit_clear_way;
   integer select_record;
@@ -352,19 +347,21 @@ module ptr_ord #(
   assign slot_start = slot_valid && !slot_gen && init_done_reg;
   assign order_track = track_issue_cycle[1];
 
-  // Key port, read cycles: match, then order, then host, then walker
+  // Key port, read cycles: match, then order, then host, then walker. The
+  // auxiliary record writes its corrected words back in the cycle after its
+  // lookup, so it never looks up while a commit takes that write cycle.
   assign match_lookup = read_cycle && init_done_reg && match_valid && !match_busy_reg;
   assign order_lookup[0] = read_cycle && track_want_lookup[0] && !match_lookup;
   assign order_lookup[1] = read_cycle && track_want_lookup[1] && !match_lookup;
   assign any_lookup_first = match_lookup || (|order_lookup);
-  assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first;
+  assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first && !key_commit;
 
   // Data slot, read cycles: order, then match, then expiry, then host, then walker
   assign match_issue = read_cycle && match_busy_reg && !op_valid;
   assign expire_issue = read_cycle && expire_pending && !op_valid && !match_issue;
   assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue && !expire_pending;
   assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !expire_pending && !host_want_slot;
-  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup;
+  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup && !key_commit;
 
   assign match_ready = match_issue;
 
@@ -477,7 +474,6 @@ module ptr_ord #(
           .alloc_clear(rec_alloc_clear[record]),
           .alloc_way(rec_alloc_clear[record] ? host_clear_way : 4'd0),
           .read_data(key_read_data),
-          .read_single(key_read_single),
           .read_double(key_read_double),
           .read_match(key_read_match),
           .read_used(key_read_used),
@@ -497,20 +493,16 @@ module ptr_ord #(
           .hit_slot(rec_hit_slot[record*SLOT_W+:SLOT_W]),
           .maybe(rec_maybe[record]),
           .full(rec_full[record]),
-          .load_single(rec_load_single[record*BANKS+:BANKS]),
-          .load_double(rec_load_double[record*BANKS+:BANKS]),
+          .load_kept(rec_load_kept[record*ROW_WORDS+:ROW_WORDS]),
           .bucket(rec_bucket[record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
           .way_valid(rec_way_valid[record]),
           .way_slot(rec_way_slot[record*SLOT_W+:SLOT_W]),
           .way_lost(rec_way_lost[record]),
           .way_poison(rec_way_poison[record]),
-          .row_data(rec_row_data[record*ROW_BITS+:ROW_BITS]),
-          .row_dirty(rec_row_dirty[record*ROW_WORDS+:ROW_WORDS]),
           .key_session(rec_key_session[record*SESSION_W+:SESSION_W]),
           .key_clord(rec_key_clord[record*`PTR_CLORD_W+:`PTR_CLORD_W]),
           .match(rec_match[record*ROW_WAYS+:ROW_WAYS]),
-          .insert_found(rec_insert_found[record]),
-          .insert_index(rec_insert_index[record*4+:4]),
+          .used(rec_used[record*ROW_WAYS+:ROW_WAYS]),
           .clear(rec_clear[record]),
           .clear_way(rec_clear_way[record*4+:4])
       );
@@ -542,15 +534,17 @@ module ptr_ord #(
       .SLOT_W   (SLOT_W)
   ) u_keys (
       .clk(clk),
+      .rst_n(rst_n),
       .init_write(init_write),
       .init_index(init_index_reg[BUCKET_W-1:0]),
       .read_en(key_read_en),
+      .read_scrub(rec_alloc[REC_AUX]),
       .read_bucket(key_read_bucket),
       .search_session(key_search_session_reg),
       .search_clord(key_search_clord_reg),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
-      .write_data(key_write_data),
+      .write_code(key_write_code),
       .read_data(key_read_data),
       .read_single(key_read_single),
       .read_double(key_read_double),
@@ -562,22 +556,18 @@ module ptr_ord #(
 
   // Select the committing record's buckets and search results
   always @(*) begin
-    commit_row_dirty = {ROW_WORDS{1'b0}};
     commit_key_session = {SESSION_W{1'b0}};
     commit_key_clord = {`PTR_CLORD_W{1'b0}};
     commit_match = {ROW_WAYS{1'b0}};
-    commit_insert_found = 1'b0;
-    commit_insert_index = 4'd0;
+    commit_used = {ROW_WAYS{1'b0}};
     commit_clear = 1'b0;
     commit_clear_way = 4'd0;
     for (select_record = 0; select_record < RECORDS; select_record = select_record + 1) begin
       if (rec_commit[select_record]) begin
-        commit_row_dirty = commit_row_dirty | rec_row_dirty[select_record*ROW_WORDS+:ROW_WORDS];
         commit_key_session = commit_key_session | rec_key_session[select_record*SESSION_W+:SESSION_W];
         commit_key_clord = commit_key_clord | rec_key_clord[select_record*`PTR_CLORD_W+:`PTR_CLORD_W];
         commit_match = commit_match | rec_match[select_record*ROW_WAYS+:ROW_WAYS];
-        commit_insert_found = commit_insert_found | rec_insert_found[select_record];
-        commit_insert_index = commit_insert_index | rec_insert_index[select_record*4+:4];
+        commit_used = commit_used | rec_used[select_record*ROW_WAYS+:ROW_WAYS];
         commit_clear = commit_clear | rec_clear[select_record];
         commit_clear_way = commit_clear_way | rec_clear_way[select_record*4+:4];
       end
@@ -590,29 +580,24 @@ module ptr_ord #(
   ptr_ord_key_write #(
       .SESSION_W(SESSION_W),
       .SLOT_W(SLOT_W),
-      .BUCKET_W(BUCKET_W),
-      .RECORDS(RECORDS)
+      .BUCKET_W(BUCKET_W)
   ) u_key_write (
       .clk(clk),
       .rst_n(rst_n),
       .commit(key_commit),
-      .commit_record(commit_record),
       .commit_insert(commit_insert),
       .commit_slot(supply_slot),
       .commit_delete(commit_delete),
       .bucket(rec_bucket[commit_record*BANKS*BUCKET_W+:BANKS*BUCKET_W]),
-      .row_dirty(commit_row_dirty),
       .key_session(commit_key_session),
       .key_clord(commit_key_clord),
       .match(commit_match),
-      .insert_found(commit_insert_found),
-      .insert_index(commit_insert_index),
+      .used(commit_used),
       .clear(commit_clear),
       .clear_way(commit_clear_way),
-      .rec_row_data(rec_row_data),
       .write_en(key_write_en),
       .write_bucket(key_write_bucket),
-      .write_data(key_write_data),
+      .write_code(key_write_code),
       .write_insert(key_write_insert),
       .write_insert_way(key_write_insert_way),
       .write_session(key_write_session),
@@ -628,11 +613,11 @@ module ptr_ord #(
       .clk(clk),
       .rst_n(rst_n),
       .rec_alloc(rec_alloc),
-      .rec_load_single(rec_load_single),
-      .rec_load_double(rec_load_double),
+      .rec_load_kept(rec_load_kept),
       .rec_bucket(rec_bucket),
       .read_single(key_read_single),
       .read_double(key_read_double),
+      .read_match(key_read_match),
       .alloc_clear(rec_alloc_clear[REC_AUX]),
       .clear_way(rec_alloc_clear[REC_AUX] ? host_clear_way : 4'd0),
       .fault(key_fault)

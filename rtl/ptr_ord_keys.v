@@ -9,22 +9,25 @@ module ptr_ord_keys #(
     // Derived, never overridden
     parameter BUCKET_W  = $clog2(BUCKETS),
     parameter ROW_BITS  = 4 * 4 * 2 * `PTR_WORD_W,
-    parameter ROW_WORDS = 4 * 4 * 2
+    parameter ROW_WORDS = 4 * 4 * 2,
+    parameter ROW_CODE_BITS = ROW_WORDS * `PTR_CODE_W
 ) (
     input wire clk,
+    input wire rst_n,
     // Init sweep
     input wire init_write,
     input wire [BUCKET_W-1:0] init_index,
     // Lookup of one bucket in every bank
     input wire read_en,
+    input wire read_scrub,
     input wire [4*BUCKET_W-1:0] read_bucket,
     // Key searched in the read data, the cycle after read_en
     input wire [SESSION_W-1:0] search_session,
     input wire [`PTR_CLORD_W-1:0] search_clord,
-    // Word writes, one bucket per bank
+    // Code word writes, one bucket per bank
     input wire [ROW_WORDS-1:0] write_en,
     input wire [4*BUCKET_W-1:0] write_bucket,
-    input wire [ROW_BITS-1:0] write_data,
+    input wire [ROW_CODE_BITS-1:0] write_code,
     // Decoded read data and its search, the cycle after read_en
     output wire [ROW_BITS-1:0] read_data,
     output wire [ROW_WORDS-1:0] read_single,
@@ -38,6 +41,7 @@ module ptr_ord_keys #(
   localparam BANKS = 4;
   localparam WORD_W = `PTR_WORD_W;
   localparam CODE_W = `PTR_CODE_W;
+  localparam CHECK_W = CODE_W - WORD_W;
   localparam BANK_WORDS = ROW_WORDS / BANKS;
   localparam BANK_CODE_BITS = BANK_WORDS * CODE_W;
   localparam ROW_WAYS = ROW_WORDS / 2;
@@ -47,6 +51,9 @@ module ptr_ord_keys #(
   localparam WAY_SLOT_LSB = 0;
   localparam WAY_SESSION_LSB = 16;
   localparam WAY_VALID_BIT = 31;
+
+  reg scrub_reg;
+  reg [4*BUCKET_W-1:0] scrub_bucket_reg;
 
   reg [ROW_WAYS-1:0] match_value;
   reg [ROW_WAYS-1:0] used_value;
@@ -59,26 +66,47 @@ module ptr_ord_keys #(
   reg session_equal;
   integer search_way;
 
+  // Hold a scrubbing lookup for its write-back in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_reg <= 1'b0;
+    end else begin
+      scrub_reg <= read_en && read_scrub;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      scrub_bucket_reg <= read_bucket;
+    end
+  end
+
   genvar bank;
   genvar word;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [BANK_CODE_BITS-1:0] write_code;
       wire [BANK_CODE_BITS-1:0] read_code;
+      wire [BANK_CODE_BITS-1:0] fixed_code;
       wire [BANK_WORDS-1:0] bank_write;
+      wire [BANK_WORDS-1:0] scrub_write;
       wire ram_en;
       wire [BANK_WORDS-1:0] ram_we;
       wire [BUCKET_W-1:0] ram_addr;
       wire [BANK_CODE_BITS-1:0] ram_wdata;
 
-      // Encode and decode every word of the bucket
+      // Decode every word of the bucket
       for (word = 0; word < BANK_WORDS; word = word + 1) begin : g_word
         localparam ROW_WORD = bank * BANK_WORDS + word;
 
-        ptr_secded_enc u_enc (
-            .data(write_data[ROW_WORD*WORD_W+:WORD_W]),
-            .code(write_code[word*CODE_W+:CODE_W])
-        );
+        wire [WORD_W-1:0] stored_data;
+        wire [CHECK_W-1:0] stored_check;
+        // Only the check bits of the recoded word are used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CODE_W-1:0] recoded;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign stored_data  = read_code[word*CODE_W+:WORD_W];
+        assign stored_check = read_code[word*CODE_W+WORD_W+:CHECK_W];
 
         ptr_secded_dec u_dec (
             .code(read_code[word*CODE_W+:CODE_W]),
@@ -86,17 +114,36 @@ module ptr_ord_keys #(
             .single_error(read_single[ROW_WORD]),
             .double_error(read_double[ROW_WORD])
         );
+
+        // Correct the check bits for a write-back. A word whose data bit
+        // flipped keeps its stored check bits, and any other correctable word
+        // takes those of its data. Synthesis merges this encoder with the
+        // identical one inside the decoder.
+        ptr_secded_enc u_recode (
+            .data(stored_data),
+            .code(recoded)
+        );
+
+        assign fixed_code[word*CODE_W+:CODE_W] = {
+          (read_data[ROW_WORD*WORD_W+:WORD_W] != stored_data) ? stored_check : recoded[WORD_W+:CHECK_W],
+          read_data[ROW_WORD*WORD_W+:WORD_W]
+        };
       end
 
-      // Sweep, write or read the bank
+      // Sweep, write, scrub or read the bank
       // Each code word is one macro column with its own write enable, so a
-      // write touches only the words it names.
+      // write touches only the words it names. A scrubbing lookup is never
+      // granted in a cycle whose commit writes in the next one, so its
+      // corrected words go straight back from the decoders.
       assign bank_write = write_en[bank*BANK_WORDS+:BANK_WORDS];
-      assign ram_en = init_write || |bank_write || read_en;
-      assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write;
+      assign scrub_write = {BANK_WORDS{scrub_reg}} & read_single[bank*BANK_WORDS+:BANK_WORDS];
+      assign ram_en = init_write || |bank_write || |scrub_write || read_en;
+      assign ram_we = init_write ? {BANK_WORDS{1'b1}} : bank_write | scrub_write;
       assign ram_addr = init_write ? init_index :
-          |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
-      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} : write_code;
+          |bank_write ? write_bucket[bank*BUCKET_W+:BUCKET_W] :
+          scrub_reg ? scrub_bucket_reg[bank*BUCKET_W+:BUCKET_W] : read_bucket[bank*BUCKET_W+:BUCKET_W];
+      assign ram_wdata = init_write ? {BANK_CODE_BITS{1'b0}} :
+          |bank_write ? write_code[bank*BANK_CODE_BITS+:BANK_CODE_BITS] : fixed_code;
 
       ptr_ram #(
           .DEPTH(BUCKETS),

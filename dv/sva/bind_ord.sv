@@ -20,10 +20,12 @@ bind ptr_ord ptr_ord_checker #(
     .issue_valid(issue_valid),
     .issue_op(issue_op),
     .track_issue_cycle(track_issue_cycle),
+    .track_looked(u_track.track_looked_reg),
     .rec_alloc(rec_alloc),
     .rec_busy(rec_busy),
     .rec_commit(rec_commit),
     .key_write_en(key_write_en),
+    .key_scrub(u_keys.scrub_reg),
     .match_valid(match_valid),
     .match_ready(match_ready),
     .mres_valid(mres_valid),
@@ -37,6 +39,7 @@ bind ptr_ord ptr_ord_checker #(
     .age_push_valid(age_push_valid),
     .age_mark_valid(age_mark_valid),
     .fault_dropped(fault_dropped),
+    .key_fault(key_fault),
     .ord_status(ord_status),
     .check_full(check_full),
     .check_quantity(u_pipe.e_quantity),
@@ -44,7 +47,7 @@ bind ptr_ord ptr_ord_checker #(
 );
 
 bind ptr_ord ptr_ord_key_write_checker #(
-    .ROW_BITS (ROW_BITS),
+    .ROW_CODE_BITS(ROW_CODE_BITS),
     .ROW_WORDS(ROW_WORDS)
 ) u_ptr_ord_key_write_checker (
     .clk(clk),
@@ -57,11 +60,9 @@ bind ptr_ord ptr_ord_key_write_checker #(
     .insert_found(u_key_write.insert_found),
     .insert_index(u_key_write.insert_index),
     .way_match(u_key_write.match),
-    .row_dirty(u_key_write.row_dirty),
     .update_en(u_key_write.update_en),
-    .held_data(u_key_write.held_data),
     .write_en(key_write_en),
-    .write_data(key_write_data)
+    .write_code(key_write_code)
 );
 
 bind ptr_ord ptr_ord_walk_checker #(

@@ -45,7 +45,7 @@ ASAP7 with its SRAM macros.
   fills, cancel-acks (the exchange's own and answers to the gate's) and
   rejects.
 - Outbound sequence numbers stamped per session and stream.
-- SECDED on every table word, with every corrected word counted, scrubbers,
+- SECDED on every table word, with corrected words counted, scrubbers,
   an age queue for unanswered requests, fail-closed reject-new with a
   16-entry error log, snapshot and restore with a delta tracker, and a
   recovery command.
@@ -324,26 +324,12 @@ because those stripes meet other M6 stripes.
   They were 66,162 and 74,899 cells before the changes below. The position
   table of `ptr_exp` has since been changed to decode the eight key words
   and one way's data words per op, and to write only the way an op hits or
-  allocates, so it now has 14 decoders and 7 write encoders and carries no
-  copy of the sets. The flow has not measured that revision. A generic
-  Yosys synthesis of `ptr_exp` alone at the minimum sizes
-  (`synth -flatten`, macros as black boxes) gives 32,252 cells, against
-  55,178 for the revision before it. The exposure table is about 14,000
-  cells. In `ptr_ord`, every key word now has its own write enable
-  and a record keeps per-way search state rather than whole buckets, but
-  each of the five records still holds the 816 field bits of the words its
-  lookup may have corrected, because a corrected word goes back whole when
-  the record commits. Synthesized with its submodules kept, `ptr_ord` has
-  74,512 cells (93,741 before): each record about 4,600 (8,453 before), the
-  key table with its SECDED coders and search 14,171, the data-table
-  pipeline 12,679, the six fault queues 7,904 and the key write-back stage
-  6,144. The `make gls` and `make synth` figures above were taken before
+  allocates. In `ptr_ord`, no lookup record holds key words any more. A
+  commit writes only the way it fills or empties, and a lookup of the
+  walker or a host command writes its corrected words back in the next
+  cycle. The cell counts of both units after these changes are given under
+  Measured results. The `make gls` and `make synth` figures above were taken before
   these changes. No size below the minimum has been tried.
-- Order key write-back: a key word that turns bad between the lookups of
-  two records on the same bucket is seen only by the second, and is
-  written back when that record commits. The first record's writes leave
-  it as it is, where they used to rewrite the whole bucket, so a lookup in
-  between counts the error again.
 - Earlier layout attempts found four failing paths, and each is now fixed
   in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
   registered from next state in `ptr_egress`, the egress payload beats are
@@ -401,21 +387,23 @@ because those stripes meet other M6 stripes.
   Only a fill has been tested this way. An ack, cancel-ack or exchange
   reject takes the same path in `ptr_fb`, which drops the frame before its
   type matters.
-- A single-bit error in an order-key way is counted twice in
-  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
-  cycles of each other. The later op should see the earlier op's write-back
-  as it sees every other earlier change, and the counter should rise once
-  for the one corrected word. Both ops use the corrected word and the word
-  reads back corrected, so only the counter is wrong. `key_single_count_once`
-  is marked as an expected failure for this: a duplicate new order and a
-  partial fill on one bucket, matched 2 cycles after and 2 cycles before
-  the order's `c12`, add 2 for each error. The position table counts the
-  same pattern once for a word of the way that the first op rewrites, and
-  by design counts a key word of another way again for every op that reads
-  it before the scrubber rewrites it (`position_single_neighbours`).
-- The error log gives the bank and bucket of an order-key error but not its
-  way, so the host must know which way to clear, and clearing a good way
-  deletes its order.
+- Five top-level tests of the order-key table still check the rules from
+  before the order-key records lost their words. `key_single_count_once`
+  is marked as an expected failure, and the other four fail on this
+  revision, so `make coverage` fails until their expectations follow the
+  specification. Under the specification's rules
+  (a count at each read whose set holds the word, write-back only by the
+  walker, an invalidate or a clear way, and the way mask in bits 19:16 of a
+  table 11 log entry) they must expect:
+
+  | Test | What the rules give |
+  |---|---|
+  | `key_single_count_once[min]` (expected failure) | Neither the duplicate of way 0 nor the fill of way 3 counts the error in way 2. The walker's next read of the bucket index counts it once and rewrites it, so the rise is exactly 1 after that visit and 0 before, and the word stays as planted until then |
+  | `key_single_neighbours[min]` | A placement round adds 0 and a delete round 1 (the duplicate reads the error's way), and the walker adds 1 when it rewrites the word. Errors of later rounds stay in the bucket until the walker visits, so one walker read can count several, and a second error planted in the same word before that visit is uncorrectable. The words read back corrected only after the walker's visit |
+  | `key_scrub_neighbours[min]` | Each round adds exactly 1, from the walker. The walker rewrites a word in the cycle after its read, and `CNT_ECC_SINGLE` rises about five cycles later, so a counter read three cycles after the rewrite seen by backdoor misses the count |
+  | `key_double_neighbours[min]` | The log entry is the bucket's index with the bit of the poisoned way set (262,324 for way 2 of bucket index 180) |
+  | `clear_way_under_traffic[min]` | The log entries of the two cancels carry the way mask (65,656 and 65,918 for bucket indices 120 and 382), so they are no longer taken for the walker's, and the fault count falls by those two |
+
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - The age queue keeps each request's data slot in a second RAM column, so
