@@ -49,6 +49,16 @@ export MACRO_PLACE_HALO = 10 10
 export MACRO_BLOCKAGE_HALO = 1
 endif
 
+# Place the pins of ptr_ctl on every fourth track of M4 to M7. With the
+# platform's settings its 2,770 pin bits, most of them host response buses,
+# took every second M4 and M5 track along the left and bottom edges, and its
+# detailed routing stopped with several times the violations of other units.
+ifeq ($(DESIGN_NAME),ptr_ctl)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
+
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
 # count cells per unit. The front end names each module after its instance.
 ifeq ($(PTR_KEEP_UNITS),1)
