@@ -217,6 +217,41 @@ been measured again.
   | Session table, `fakeram7_64x21` (5.5 × 11.2), four columns per bank | 8 | 397 to 478 | 548 to 648 |
   | Account table, `fakeram7_64x21`, 15 columns per bank | 30 | 397 to 590 | 548 to 769 |
   | Instrument table, `fakeram7_2048x39` (20.3 × 166.6), four columns per bank, half empty | 8 | 614 to 859 | 784 to 1,079 |
+- Layout of `ptr_ctl`: its second run stopped at 90% of the first pass of
+  detailed routing with 8,425 violations. The unit has 2,770 pin bits,
+  against 1,679 for `ptr_chk` and 1,246 for `ptr_fb`, because it gathers
+  the 256-bit host response and the 56-bit fault word of all seven units.
+  With the platform's pin settings (M4 and M5, two tracks apart) the pin
+  placer filled every second track along almost all of the left edge and
+  three quarters of the bottom edge, and the global router's guides run
+  many of their wires along those edges in the core margin.
+  `syn/config.mk` now places the pins of `ptr_ctl` on M4 to M7, four
+  tracks apart, so that each layer carries half as many pins along an
+  edge. The change has not been through detailed routing. Both placements
+  below were routed globally without clock tree synthesis, and the global
+  router found no overflow on any layer in either, so it does not show the
+  edge crowding itself. The use of the outermost row of routing cells is
+  estimated from the router's guides, which overstate it.
+
+  | Figure (die 124.7 × 124.7 µm) | M4 and M5, two tracks apart | M4 to M7, four tracks apart |
+  |---|---|---|
+  | Pin slots | 5,132 | 4,488 |
+  | Pins on the left, bottom, top and right edges | 1,222, 973, 490, 85 | 1,122, 962, 572, 114 |
+  | Most pins within 5 µm on one layer | 53 | 27 |
+  | Most pins within 5 µm of an edge, all layers | 53 | 47 |
+  | Global routing use of M4, M5, M6, M7 | 9.9%, 9.0%, 1.0%, 0.5% | 9.1%, 9.2%, 2.2%, 2.2% |
+  | Global routing wirelength | 275,312 µm | 278,363 µm |
+  | Left edge use of M3, M4, M5 (estimate) | 69%, 67%, 85% | 68%, 60%, 81% |
+  | Bottom edge use of M2, M4, M5 (estimate) | 50%, 46%, 53% | 19%, 61%, 39% |
+
+  Note that the pins still sit on the left and bottom edges, because the
+  pin placer puts each pin next to the cells it connects to. If detailed
+  routing still fails, a larger die is the next step. At
+  `CORE_UTILIZATION` 12 (a die of 178 µm) with pins on M4 and M5 four
+  tracks apart, the pin placer used all four edges (921, 817, 625 and 407
+  pins on the left, bottom, top and right) with at most 27 pins in 5 µm,
+  but the pins' own wirelength estimate doubled (249,000 µm against
+  118,000 µm). That floorplan has not been placed or routed.
 - `ptr_exp` (57,437 cells) and `ptr_ord` (59,980 cells) are still past
   40,000 cells at the minimum sizes (the flow's `synth` step of each unit
   alone, `DESIGN_NAME=ptr_exp` or `ptr_ord`) and have not been laid out.
