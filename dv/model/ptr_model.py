@@ -140,6 +140,41 @@ def key_buckets(session, clord, num_orders):
     return buckets
 
 
+def key_log_entry(places):
+    """ERRLOG_ENTRY of an order-key error from the uncorrectable (index, way) places one read found.
+
+    The entry names the lowest bank among them, with its bucket as TBL_INDEX
+    takes it and a mask of that bucket's bad ways in bits 19:16.
+    """
+    index = min(index for index, _ in places)
+    mask = 0
+    for place, way in places:
+        if place == index:
+            mask |= 1 << way
+    return index | mask << 16
+
+
+def order_key_count(holder_reads, rewritten=True):
+    """CNT_ECC_SINGLE of one corrected order-key word.
+
+    Only an op or match whose key the word's way holds counts it, and the word
+    stays in the RAM until the walker rewrites and counts it.
+    """
+    return holder_reads + int(rewritten)
+
+
+def position_key_count(reads, writer):
+    """Lowest and highest CNT_ECC_SINGLE of one corrected position key word.
+
+    Every op on the word's set counts it until the first op that writes its
+    way, which counts it too. reads holds the (earliest, latest) issue cycles
+    of the other ops on the set and writer those of the op that writes the way.
+    """
+    low = 1 + sum(1 for earliest, latest in reads if latest < writer[0])
+    high = 1 + sum(1 for earliest, latest in reads if earliest < writer[1])
+    return low, high
+
+
 def add_sat(value, amount):
     return min(value + amount, MASK64)
 
@@ -280,6 +315,7 @@ class Order:
     new_price: int = 0
     new_total: int = 0
     accepted_c0: int = 0
+    expired: bool = False
 
     def remaining(self):
         return max(self.total - self.executed, 0)
@@ -448,11 +484,12 @@ class PtrModel:
             elif kind == "mass cancel":
                 scope = value & 0x3
                 index = value >> 16 & 0xFFFF
+                if self.mass_cancel_malformed(value):
+                    continue
                 if scope == MC_GLOBAL:
-                    self.global_kill.set(1, cycle, cycle + 3)
-                elif scope in (MC_ACCOUNT, MC_SESSION) and index < self.num_sessions:
-                    line = self.kill_line("account" if scope == MC_ACCOUNT else "session", index)
-                    line.set(1, cycle, cycle + 3)
+                    self.global_kill.set(1, cycle)
+                else:
+                    self.kill_line("account" if scope == MC_ACCOUNT else "session", index).set(1, cycle)
                     words["account" if scope == MC_ACCOUNT else "session"][index // 32] |= 1 << (index % 32)
             else:
                 for bit in range(32):
@@ -768,6 +805,8 @@ class PtrModel:
         if order is not None and order.account != account:
             self.raise_fault(f"account mismatch order {message.clord}", account, op_cycle - 1, op_cycle + 16)
         matched = self.match(message, order, last_cycle, op_cycle)
+        if order is not None and order.pending == PENDING_NONE:
+            order.expired = False
         if not matched:
             cause = f"unmatched type 0x{message.type:02x} order {message.clord}"
             self.raise_fault(cause, account, op_cycle - 1, op_cycle + 16)
@@ -1129,22 +1168,54 @@ class PtrModel:
                 value = refused
         return value
 
-    def start_mass_cancel(self, value, cycle):
+    def mass_cancel_malformed(self, value):
         scope = value & 0x3
         index = value >> 16 & 0xFFFF
+        return scope == 0 or (scope != MC_GLOBAL and index >= self.num_sessions)
+
+    def start_mass_cancel(self, value, cycle):
+        """Request a scope; every requested scope is served by the same walker passes."""
+        scope = value & 0x3
+        index = value >> 16 & 0xFFFF
+        if self.mass_cancel_malformed(value):
+            return
         if scope == MC_GLOBAL:
             self.control |= 1
-        elif scope in (MC_ACCOUNT, MC_SESSION):
-            if index < self.num_sessions:
-                kind = "account" if scope == MC_ACCOUNT else "session"
-                self.kill_words[kind][index // 32] |= 1 << (index % 32)
+            index = 0
         else:
-            return
-        self.mass_cancel = {"scope": scope, "index": index, "cycle": cycle, "cancelled": {}, "notices": set()}
+            kind = "account" if scope == MC_ACCOUNT else "session"
+            self.kill_words[kind][index // 32] |= 1 << (index % 32)
+        if self.mass_cancel is None:
+            self.mass_cancel = {"requests": {}, "cancelled": {}, "notices": set(), "last": cycle}
+        self.mass_cancel["requests"][(scope, index)] = cycle
+        self.mass_cancel["last"] = cycle
 
-    def in_scope(self, order, scope, index):
-        if scope == MC_GLOBAL:
-            return True
-        if scope == MC_ACCOUNT:
-            return order.account == index
-        return order.session == index
+    def mass_cancel_done(self):
+        """Forget the requested scopes once the busy bit reads clear."""
+        if self.mass_cancel is not None:
+            self.mass_cancel["requests"] = {}
+
+    def notice_scope(self, order):
+        """Scope byte of a cancel notice: the session's, else the account's, else the global scope."""
+        requests = self.mass_cancel["requests"] if self.mass_cancel is not None else {}
+        if (MC_SESSION, order.session) in requests:
+            return MC_SESSION
+        if (MC_ACCOUNT, order.account) in requests:
+            return MC_ACCOUNT
+        if (MC_GLOBAL, 0) in requests:
+            return MC_GLOBAL
+        return None
+
+    def in_mass_cancel(self, order):
+        return self.notice_scope(order) is not None
+
+    def expire_request(self, key):
+        """The age queue dropped the order's pending request unanswered."""
+        order = self.orders.get(key)
+        if order is not None and order.pending != PENDING_NONE:
+            order.expired = True
+            self.note(f"pending request of order {key[0]}/{key[1]} expired")
+
+    def open_for_mass_cancel(self, order):
+        """An order keeps its scope busy while its key is in the table, unless its request expired."""
+        return self.in_mass_cancel(order) and not order.expired

@@ -422,10 +422,11 @@ class Scoreboard:
             return
         key = (message.session, message.clord)
         order = model.orders.get(key)
-        if order is not None and model.in_scope(order, mass["scope"], mass["index"]):
+        if order is not None and model.in_mass_cancel(order):
             names = (order.session, order.clord, order.instrument, order.side)
+            scope = model.notice_scope(order)
         elif stream == "m_client" and key in mass["cancelled"]:
-            names = mass["cancelled"][key]
+            names, scope = mass["cancelled"][key]
         else:
             self.error(f"{label}: names no open order of the mass cancel scope", frame.first)
             return
@@ -443,7 +444,7 @@ class Scoreboard:
             candidates = {style: msg.generated_cancel_bytes(*names, seq, header)
                           for style, header in (("with header", True), ("all zero", False))}
         else:
-            candidates = {style: msg.cancel_notice_bytes(*names, mass["scope"], seq, header)
+            candidates = {style: msg.cancel_notice_bytes(*names, scope, seq, header)
                           for style, header in (("with header", True), ("all zero", False))}
         style = next((name for name, data in candidates.items() if data == frame.data), None)
         if style is None:
@@ -458,7 +459,7 @@ class Scoreboard:
         if stream == "m_exch":
             if key in mass["cancelled"]:
                 self.error(f"{label}: second generated cancel for the order", frame.first)
-            mass["cancelled"][key] = names
+            mass["cancelled"][key] = (names, scope)
             model.counters["CNT_GEN_CANCEL"] += 1
             if order.pending != PENDING_NONE or order.closed:
                 self.error(f"{label}: order had a request pending", frame.first)
@@ -514,6 +515,8 @@ class Scoreboard:
         cycle = record.cycle
         if record.slverr:
             model.note(f"APB write 0x{addr:04x} at cycle {cycle} got pslverr and is ignored")
+            if addr == msg.REG_MC_CMD and not model.mass_cancel_malformed(value):
+                self.error(f"MC_CMD 0x{value:08x} at cycle {cycle} got pslverr, but it is well formed")
             return
         if addr == msg.REG_CONTROL:
             model.control = value & 1
@@ -536,6 +539,8 @@ class Scoreboard:
         elif addr == msg.REG_TBL_CMD:
             self.table_command(value, cycle)
         elif addr == msg.REG_MC_CMD:
+            if model.mass_cancel_malformed(value):
+                self.error(f"malformed MC_CMD 0x{value:08x} at cycle {cycle} was accepted")
             model.start_mass_cancel(value, cycle)
         elif addr == msg.REG_RECOVER_CMD:
             model.recover(value, cycle, self.command_done.get(cycle) or cycle + 64)
@@ -622,6 +627,7 @@ class Scoreboard:
             states = model.reject_new_global.possible(cycle)
             if len(states) == 1:
                 expect(int(states[0]) << 3, msg.STATUS_GLOBAL_REJECT_NEW)
+            self.check_mass_cancel_status(cycle, value >> 5 & 1, where, kinds=False)
         elif addr == msg.REG_CONTROL:
             expect(model.control, 1)
         elif addr == msg.REG_IRQ_ENABLE:
@@ -687,8 +693,7 @@ class Scoreboard:
             elif self.quiet(cycle):
                 expect(model.errlog_held, 0x1F)
         elif addr == msg.REG_MC_STATUS:
-            if model.mass_cancel is not None and not value & 1:
-                self.check_mass_cancel_done(cycle)
+            self.check_mass_cancel_status(cycle, value, where)
         elif addr in (msg.REG_IRQ_STATUS, msg.REG_CYCLE_HI, msg.REG_ERRLOG_CAUSE, msg.REG_ERRLOG_ENTRY,
                       msg.REG_ERRLOG_TIME_LO, msg.REG_ERRLOG_TIME_HI):
             pass
@@ -697,13 +702,35 @@ class Scoreboard:
         else:
             expect(0)
 
-    def check_mass_cancel_done(self, cycle):
+    def check_mass_cancel_status(self, cycle, value, where, kinds=True):
+        """Busy from the cycle after a request until a full later pass finds its scopes closed."""
         model = self.model
         mass = model.mass_cancel
-        for order in model.orders.values():
-            if model.in_scope(order, mass["scope"], mass["index"]) and not order.closed:
-                if order.pending == PENDING_NONE:
-                    self.error(f"mass cancel done at {cycle} with order {order.session}/{order.clord} still open")
+        requests = mass["requests"] if mass is not None else {}
+        busy = value & 1
+        if not requests:
+            return
+        last = mass["last"]
+        if cycle < last + 2:
+            return
+        if not busy:
+            if cycle < last + 2 * self.num_orders:
+                self.error(f"{where}: mass cancel done {cycle - last} cycles after the MC_CMD of cycle {last}, "
+                           f"less than one pass of {2 * self.num_orders}")
+            if kinds and value & 0xE:
+                self.error(f"{where}: MC_STATUS 0x{value:x} shows requested scopes while not busy")
+            for order in model.orders.values():
+                if model.open_for_mass_cancel(order):
+                    self.error(f"{where}: mass cancel done with order {order.session}/{order.clord} still open")
+            model.mass_cancel_done()
+            return
+        if kinds:
+            for scope, bit in ((msg.MC_SESSION, 1), (msg.MC_ACCOUNT, 2), (msg.MC_GLOBAL, 3)):
+                recent = [written for (kind, _), written in requests.items() if kind == scope]
+                if any(written + 2 <= cycle < written + 2 * self.num_orders for written in recent) \
+                        and not value >> bit & 1:
+                    self.error(f"{where}: MC_STATUS 0x{value:x} without bit {bit}, a scope of that kind "
+                               "was requested less than a pass ago")
 
     # End of the epoch
 
