@@ -479,18 +479,16 @@ async def position_single_host_write(dut):
                     planted.cycle - command_cycle, status, fixed, rise, ways, target_status, target_words,
                     neighbour_status, neighbour_words)
 
-        # Count an error each time an op uses it before it is rewritten. The write reads the key word of
-        # every way of the set but rewrites only its own, so a key word error in the neighbour's way is
-        # counted by the write when the write reads it, and again by the scrubber. A word that the write
-        # replaces may go uncounted, and so may an error planted after the command read the set.
-        if errored == neighbour and word == 0 and kind == "write":
-            allowed = (2,) if delay < 0 else (1, 2)
-        elif replaced or delay >= 0 and kind == "write":
-            allowed = (0, 1)
-        else:
-            allowed = (1,)
-        checks.expect(rise in allowed, f"round {number}: CNT_ECC_SINGLE rose by {rise}, expected {allowed}")
-        plan.count(fixed, "CNT_ECC_SINGLE", rise if rise in allowed else max(allowed))
+        # The write counts a word of its own way and rewrites it, and counts the other way's key word without
+        # rewriting it, so the scrubber counts that one again. An error planted after the command read the set
+        # is not seen by the write.
+        low, high = 1, 1
+        if replaced:
+            low = 0 if delay >= 0 else 1
+        elif errored == neighbour and word == 0 and kind == "write":
+            low, high = (1, 2) if delay >= 0 else (2, 2)
+        checks.expect(low <= rise <= high, f"round {number}: CNT_ECC_SINGLE rose by {rise}, expected {low} to {high}")
+        plan.count(fixed, "CNT_ECC_SINGLE", min(max(rise, low), high))
         if not replaced:
             checks.expect(stored == planted.original,
                           f"round {number}: {errored} word {word} stores 0x{stored:010x}, expected the "

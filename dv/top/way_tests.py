@@ -12,6 +12,7 @@ from fault_tests import (
     Checks,
     FaultPlan,
     changed_ways,
+    clear_way,
     counter_address,
     even,
     first_beat,
@@ -27,6 +28,7 @@ from fault_tests import (
 )
 from harness import Instrument, TestbenchError, bring_up, build_sizes, standard_config
 from model import messages as msg
+from model.ptr_model import key_log_entry, order_key_count, position_key_count
 from order_tests import check_ways, full_bucket_plan, way_names
 from traffic import Client, Exchange, ExchangeOrder
 
@@ -181,11 +183,18 @@ async def key_single_neighbours(dut):
         await first_beat(tb, "s_ord", reader.session)
         planted = await plant(tb, backdoor, f"way {way} {word_name} word", *key_cell(bank, bucket, column),
                               [tb.rng.randrange(CODE_BITS)])
-        plan.count(planted.cycle, "CNT_ECC_SINGLE")
         await order_task
         await feedback_task
         result = (await wait_outcomes(tb, [reader], since))[0]
         await tb.drain()
+
+        # Wait for the walker's rewrite; a delete round's duplicate holds the key of the error's way
+        fixed = await scrub_fix(tb, backdoor, planted, 1 << 17)
+        await tb.cycles(40)
+        holder_reads = int(kind == "delete")
+        expected = order_key_count(holder_reads)
+        plan.count(planted.cycle, "CNT_ECC_SINGLE", holder_reads)
+        plan.count(fixed, "CNT_ECC_SINGLE")
 
         # Check the outcome, the write-back and that only the middle way changed
         frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
@@ -195,11 +204,13 @@ async def key_single_neighbours(dut):
         middle_words = way_words(after, bank, bucket, middle)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
         tb.log.info("round %d, %s: order c0 %d gave %s; feedback f0 %d, match cycle %d (c12 %+d); "
-                    "error in way %d column %d planted in cycle %d; key ways changed %s; CNT_ECC_SINGLE rose by %d",
-                    number, kind, c0, msg.reason_name(result) if isinstance(result, int) else result, frame.first,
-                    match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, way, column, planted.cycle, ways,
-                    rises[-1])
-        checks.expect(rises[-1] in (1, 2), f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error")
+                    "error in way %d column %d planted in cycle %d, rewritten by the walker in cycle %d; key ways "
+                    "changed %s; CNT_ECC_SINGLE rose by %d, expected %d", number, kind, c0,
+                    msg.reason_name(result) if isinstance(result, int) else result, frame.first,
+                    match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, way, column, planted.cycle, fixed, ways,
+                    rises[-1], expected)
+        checks.expect(rises[-1] == expected,
+                      f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error, expected {expected}")
         checks.expect(result == wanted, f"round {number}: order gave {result}, expected {wanted}")
         checks.expect(stored == planted.original, f"round {number}: way {way} column {column} stores "
                       f"0x{stored:010x}, expected the corrected 0x{planted.original:010x}")
@@ -224,8 +235,6 @@ async def key_single_neighbours(dut):
                   f"counters rose by {totals} for {len(rounds)} single-bit errors")
     checks.expect(not status & msg.STATUS_GLOBAL_REJECT_NEW, "global reject-new set by single-bit errors")
 
-    # Two reads close together can each count the error, which key_single_count_once covers
-    plan.allow("CNT_ECC_SINGLE", len(rounds))
     await tb.read_state(config)
     checks.finish(plan)
 
@@ -243,32 +252,42 @@ async def key_single_count_once(dut):
     full = FullBucket()
     await full.fill(tb, checks, backdoor, client, exchange)
     bank, bucket = full.bank, full.bucket
-    column = 2 * 2 + full.clord_word(2)
 
-    # Read the bucket with a duplicate of way 0's order and a partial fill of way 3's order two cycles apart.
-    # The design counts each error twice here, so test_faults.py registers this test as an expected failure.
-    for offset in (2, -2):
+    # Read the bucket with a duplicate of way 0's order and a partial fill of way 3's order two cycles apart,
+    # with the error in a way that neither holds, then in the duplicate's way and in the fill's way
+    rounds = [(2, 2), (-2, 2), (2, 0), (-2, 3)]
+    for offset, way in rounds:
+        column = 2 * way + full.clord_word(way)
         counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
         since = tb.cycle
         reader = client.new(full.keys[0][0], 1, msg.BUY, 100, 10, clord=full.keys[0][1])
         fill = exchange.feedback(msg.FILL, full.books[full.keys[3]], price=100, quantity=1)
         c0, order_task, fill_task = await start_pair(tb, client, exchange, reader, fill, MATCH_START[offset])
         await first_beat(tb, "s_ord", reader.session)
-        planted = await plant(tb, backdoor, "way 2 client order ID word", *key_cell(bank, bucket, column),
+        planted = await plant(tb, backdoor, f"way {way} client order ID word", *key_cell(bank, bucket, column),
                               [tb.rng.randrange(CODE_BITS)])
-        plan.count(planted.cycle, "CNT_ECC_SINGLE")
         await order_task
         await fill_task
         result = (await wait_outcomes(tb, [reader], since))[0]
         await tb.drain()
+        left = backdoor.peek(*key_cell(bank, bucket, column)) != planted.original
+
+        # Wait for the walker's rewrite, which counts the word once more
+        fixed = await scrub_fix(tb, backdoor, planted, 1 << 17)
+        await tb.cycles(40)
+        holder_reads = int(way in (0, 3))
+        expected = order_key_count(holder_reads)
+        plan.count(planted.cycle, "CNT_ECC_SINGLE", holder_reads)
+        plan.count(fixed, "CNT_ECC_SINGLE")
         frame = next(f for f in tb.epoch.feedback if f.first >= c0 - 4)
         rise = await tb.read(counter_address("CNT_ECC_SINGLE")) - counted
-        stored = backdoor.peek(*key_cell(bank, bucket, column))
-        tb.log.info("order c0 %d gave %s; fill match cycle %d (c12 %+d); CNT_ECC_SINGLE rose by %d; "
-                    "word written back %s", c0, msg.reason_name(result) if isinstance(result, int) else result,
-                    match_cycle(tb, frame), match_cycle(tb, frame) - c0 - 12, rise, stored == planted.original)
-        checks.expect(stored == planted.original, f"fill at c12 {offset:+d}: way 2 not written back")
-        checks.expect(rise == 1, f"fill at c12 {offset:+d}: CNT_ECC_SINGLE rose by {rise} for one error")
+        tb.log.info("error in way %d: order c0 %d gave %s; fill match cycle %d (c12 %+d); word left in the RAM "
+                    "after both reads %s; walker rewrite in cycle %d; CNT_ECC_SINGLE rose by %d, expected %d",
+                    way, c0, msg.reason_name(result) if isinstance(result, int) else result, match_cycle(tb, frame),
+                    match_cycle(tb, frame) - c0 - 12, left, fixed, rise, expected)
+        checks.expect(result == msg.DUPLICATE_ID, f"fill at c12 {offset:+d}: duplicate order gave {result}")
+        checks.expect(rise == expected,
+                      f"error in way {way}, fill at c12 {offset:+d}: CNT_ECC_SINGLE rose by {rise}, expected {expected}")
     await tb.read_state(config)
     checks.finish(plan)
 
@@ -364,6 +383,103 @@ async def key_double_neighbours(dut):
     checks.finish(plan)
 
 
+@cocotb.test()
+async def key_log_way_clear(dut):
+    num_sessions, _, _ = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=128)
+    checks = Checks(tb)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    full = FullBucket()
+    await full.fill(tb, checks, backdoor, client, exchange)
+    bank, bucket = full.bank, full.bucket
+    way = tb.rng.randrange(msg.KEY_WAYS)
+    poisoned = full.keys[way]
+    column = 2 * way + full.clord_word(way)
+    start = await counters(tb)
+    before = key_image(tb, backdoor)
+
+    # Poison the client order ID word of one way as a cancel of its order arrives
+    since = tb.cycle
+    cancel = client.send(client.cancel(*poisoned))
+    await first_beat(tb, "s_ord", poisoned[0])
+    planted = await plant(tb, backdoor, f"way {way} client order ID word", *key_cell(bank, bucket, column), [3, 17])
+    plan.at(planted.cycle, lambda board: board.model.plant_key_error(full.index, way))
+    result = (await wait_outcomes(tb, [cancel], since))[0]
+    await tb.drain()
+    c0 = next(f.first for f in tb.epoch.orders if f.first >= since)
+    tb.log.info("cancel of %d/%d in way %d, c0 %d, gave %s", *poisoned, way, c0,
+                msg.reason_name(result) if isinstance(result, int) else result)
+    checks.expect(result == msg.TABLE_ERROR, f"cancel of the poisoned way's order gave {result}")
+
+    # Take the way to clear from the log
+    entries = await read_log(tb)
+    keyed = [entry for entry in entries if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1)]
+    if not keyed:
+        raise TestbenchError(f"log entries {[entry[:5] for entry in entries]} hold no order-key error")
+    entry = keyed[0][4]
+    index = entry & 0xFFFF
+    mask = entry >> 16 & 0xF
+    logged = mask.bit_length() - 1
+    expected = key_log_entry([(full.index, way)])
+    tb.log.info("log entry 0x%05x: bucket index %d, way mask 0x%x, so way %d; planted in way %d of index %d",
+                entry, index, mask, logged, way, full.index)
+    checks.expect(entry == expected, f"log entry field 0x{entry:x}, expected 0x{expected:x}")
+    checks.expect(mask and not mask & (mask - 1), f"way mask 0x{mask:x} names more than one way")
+    checks.expect(index == full.index and logged == way,
+                  f"log names index {index} way {logged}, the error is in index {full.index} way {way}")
+    others = [entry for entry in entries if entry[:2] != (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY)]
+    checks.expect(not others, f"log entries {[entry[:5] for entry in others]} from other tables")
+
+    # Clear the way that the log gave
+    status = await clear_way(tb, index, logged)
+    after = key_image(tb, backdoor)
+    ways = changed_ways(before, after)
+    tb.log.info("clear way %d/%d: status %d; key ways changed since the fill %s", index, logged, status, ways)
+    checks.expect(status == msg.STATUS_UNCORRECTABLE, f"clear of the poisoned way returned status {status}")
+    checks.expect(ways == [(bank, bucket, way)], f"key ways {ways} changed, expected only {bank}/{bucket}/{way}")
+    checks.expect(way_words(after, bank, bucket, way) == full.empty_words, f"way {way} not empty after the clear")
+
+    # Account for every later read of the way before the clear
+    entries += await read_log(tb)
+    keyed = [entry for entry in entries if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1)]
+    by_cancel = next((entry for entry in keyed if c0 - 4 <= entry[5] <= c0 + 44), None)
+    checks.expect(by_cancel is not None, f"no order-key log entry within the cancel's cycles: {keyed}")
+    for extra in keyed:
+        if extra is not by_cancel:
+            checks.expect(extra[4] == expected, f"later log entry field 0x{extra[4]:x}, expected 0x{expected:x}")
+            plan.fault("order key found by the scrubber", None, extra[5] - 24, extra[5] + 16)
+            plan.count(extra[5], "CNT_ECC_DOUBLE")
+
+    # Fill and cancel the other three orders of the bucket
+    for other in (key for number, key in enumerate(full.keys) if number != way):
+        book = full.books[other]
+        exchange.send(exchange.feedback(msg.FILL, book, price=100, quantity=3))
+        await tb.drain()
+        since = tb.cycle
+        cancel = client.send(client.cancel(*other))
+        result = (await wait_outcomes(tb, [cancel], since))[0]
+        exchange.send(exchange.feedback(msg.CANCEL_ACK, book, kind=msg.KIND_CANCEL))
+        await tb.drain()
+        tb.log.info("order %d/%d filled 3 and cancelled: cancel gave %s", *other, result)
+        checks.expect(result == "forward", f"cancel of order {other[0]}/{other[1]} gave {result}")
+    image = key_image(tb, backdoor)
+    left = [number for number in range(msg.KEY_WAYS) if way_words(image, bank, bucket, number) != full.empty_words]
+    checks.expect(not left, f"ways {left} of the bucket still hold keys")
+
+    # Check the counters against the log
+    end = await counters(tb)
+    rises = {name: end[name] - start[name] for name in end}
+    tb.log.info("counters rose by %s with %d order-key log entries", rises, len(keyed))
+    checks.expect(rises == {"CNT_ECC_SINGLE": 0, "CNT_ECC_DOUBLE": len(keyed), "CNT_FAULTS": len(keyed)},
+                  f"counters rose by {rises} for {len(keyed)} logged reads of one poisoned way")
+    await tb.read_state(config)
+    checks.finish(plan)
+
+
 # Position sets
 
 
@@ -440,17 +556,9 @@ async def shared_set(tb, checks, backdoor, client, exchange):
     return books, places, target, neighbour
 
 
-def reads_before_rewrite(errored, word, filled, target, offset):
-    """Reads that count one corrected position word before an op rewrites its way.
-
-    Every op reads the key words of the whole set but writes only its own way.
-    A key word error in the target's way is therefore read and counted by the
-    neighbour's increase when that comes first, and again by the order, which
-    rewrites the way. Data words are read only by the op on their own way.
-    """
-    if word == 0 and errored == target and filled != target and offset < 0:
-        return 2
-    return 1
+def release_window(frame):
+    """Issue cycles of a fill's release: after an order op at fL + 10, before one at fL + 26."""
+    return frame.last + 11, frame.last + 25
 
 
 def column_of(places, key, word):
@@ -479,8 +587,11 @@ async def position_single_neighbours(dut):
         (neighbour, OPEN_BUY_LOW, msg.BUY, neighbour, 2),
         (target, NET_LOW, msg.BUY, target, 4),
     ]
+    rises = []
+    bounds = []
     for number, (errored, word, side, filled, offset) in enumerate(rounds):
         path, index, column = column_of(places, errored, word)
+        counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
         before = position_image(tb, backdoor)
         since = tb.cycle
 
@@ -491,7 +602,6 @@ async def position_single_neighbours(dut):
         await first_beat(tb, "s_ord", reader.session)
         planted = await plant(tb, backdoor, f"position {errored} word {word}", path, index, column,
                               [tb.rng.randrange(CODE_BITS)])
-        plan.count(planted.cycle, "CNT_ECC_SINGLE", reads_before_rewrite(errored, word, filled, target, offset))
         await order_task
         await fill_task
         result = (await wait_outcomes(tb, [reader], since))[0]
@@ -503,9 +613,23 @@ async def position_single_neighbours(dut):
         after = position_image(tb, backdoor)
         ways = changed_position_ways(before, after)
         allowed = sorted({places[target], places[filled]})
+        rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
+
+        # A key word counts at every op on the set up to the first that writes its way
+        ops = [(target, (c0 + 12, c0 + 12)), (filled, (increase, increase)), (filled, release_window(frame))]
+        if word == 0:
+            writer = min(window for key, window in ops if key == errored)
+            low, high = position_key_count([window for key, window in ops if window != writer], writer)
+        else:
+            low, high = 1, 1
+        bounds.append((low, high))
+        plan.count(planted.cycle, "CNT_ECC_SINGLE", low)
         tb.log.info("round %d: order c0 %d gave %s; fill f0 %d, increase cycle %d (c12 %+d); error in %s word %d "
-                    "planted in cycle %d; ways changed %s", number, c0, result, frame.first, increase,
-                    increase - c0 - 12, errored, word, planted.cycle, ways)
+                    "planted in cycle %d; ways changed %s; CNT_ECC_SINGLE rose by %d, expected %d to %d", number, c0,
+                    result, frame.first, increase, increase - c0 - 12, errored, word, planted.cycle, ways, rises[-1],
+                    low, high)
+        checks.expect(low <= rises[-1] <= high,
+                      f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]}, expected {low} to {high}")
         checks.expect(result == "forward", f"round {number}: order gave {result}")
         checks.expect(set(ways) <= set(allowed), f"round {number}: position ways {ways} changed, "
                       f"expected only {allowed}")
@@ -514,15 +638,15 @@ async def position_single_neighbours(dut):
             checks.expect(stored == planted.original, f"round {number}: key word stores 0x{stored:010x}, "
                           f"expected the corrected 0x{planted.original:010x}")
 
-    # Check that every read of an error before its rewrite was counted and raised no fault
+    # Check that the errors raised no fault
     end = await counters(tb)
-    rises = {name: end[name] - start[name] for name in end}
+    totals = {name: end[name] - start[name] for name in end}
     rejecting = await tb.read(msg.REG_REJECT_NEW)
-    reads = sum(reads_before_rewrite(errored, word, filled, target, offset)
-                for errored, word, _, filled, offset in rounds)
-    tb.log.info("%d rounds; counters rose by %s", len(rounds), rises)
-    checks.expect(rises == {"CNT_ECC_SINGLE": reads, "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
-                  f"counters rose by {rises} for {len(rounds)} single-bit errors read {reads} times")
+    tb.log.info("%d rounds; counters rose by %s; CNT_ECC_SINGLE by round %s, expected %s", len(rounds), totals,
+                rises, bounds)
+    checks.expect(totals == {"CNT_ECC_SINGLE": sum(rises), "CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0},
+                  f"counters rose by {totals} for {len(rounds)} single-bit errors")
+    plan.allow("CNT_ECC_SINGLE", sum(high - low for low, high in bounds))
     checks.expect(rejecting == 0, f"REJECT_NEW reads 0x{rejecting:x} after single-bit errors")
     await tb.read_state(config)
     checks.finish(plan)
@@ -642,6 +766,7 @@ async def position_scrub_neighbours(dut):
 
     # Fill the neighbour so that its increase falls around the scrubber's rewrite of the target's key word
     rises = []
+    bounds = []
     for offset in range(-14, 4, 2):
         visit = next_visit(tb, visit, period)
         counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
@@ -662,19 +787,23 @@ async def position_scrub_neighbours(dut):
         after = position_image(tb, backdoor)
         ways = changed_position_ways(before, after)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
+
+        # The neighbour's ops read the key word until the scrub op, issued five cycles before its write
+        writer = (fixed - 7, fixed - 4)
+        low, high = position_key_count([(increase, increase), release_window(frame)], writer)
+        bounds.append((low, high))
+        plan.count(fixed, "CNT_ECC_SINGLE", low)
         tb.log.info("expected rewrite in cycle %d; error corrected in cycle %d (%s); neighbour increase cycle %d "
-                    "(rewrite %+d); ways changed %s; CNT_ECC_SINGLE rose by %d", visit, fixed,
-                    scrub_label(fixed, visit), increase, increase - visit, ways, rises[-1])
-        # Count the error again when the increase reads it before the scrub op does. The scrub op issues
-        # five cycles before its rewrite is seen here, and the increase leaves the target's way as it is.
-        reads = 2 if increase < fixed - 5 else 1
+                    "(rewrite %+d); ways changed %s; CNT_ECC_SINGLE rose by %d, expected %d to %d", visit, fixed,
+                    scrub_label(fixed, visit), increase, increase - visit, ways, rises[-1], low, high)
         checks.expect(ways == [places[neighbour]], f"fill at rewrite {offset:+d}: position ways {ways} changed, "
                       "expected only the neighbour's")
-        checks.expect(rises[-1] == reads, f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}, "
-                      f"expected {reads}")
+        checks.expect(low <= rises[-1] <= high,
+                      f"fill at rewrite {offset:+d}: CNT_ECC_SINGLE rose by {rises[-1]}, expected {low} to {high}")
 
     end = await counters(tb, ("CNT_ECC_DOUBLE", "CNT_FAULTS"))
     checks.expect(end == {"CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0}, f"counters {end} after single-bit errors")
+    plan.allow("CNT_ECC_SINGLE", sum(high - low for low, high in bounds))
     await tb.read_state(config)
     checks.finish(plan)
 
@@ -748,7 +877,8 @@ async def key_scrub_neighbours(dut):
                     rises[-1])
         checks.expect(ways == [(bank, bucket, middle)],
                       f"round {number}: key ways {ways} changed, expected only {bank}/{bucket}/{middle}")
-        checks.expect(rises[-1] in (1, 2), f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error")
+        checks.expect(rises[-1] == order_key_count(0),
+                      f"round {number}: CNT_ECC_SINGLE rose by {rises[-1]} for one error")
         if kind == "place":
             checks.expect(result == "forward", f"round {number}: target order gave {result}")
             checks.expect(target[1] in [word & DATA_MASK for word in middle_words],
@@ -762,6 +892,5 @@ async def key_scrub_neighbours(dut):
 
     end = await counters(tb, ("CNT_ECC_DOUBLE", "CNT_FAULTS"))
     checks.expect(end == {"CNT_ECC_DOUBLE": 0, "CNT_FAULTS": 0}, f"counters {end} after single-bit errors")
-    plan.allow("CNT_ECC_SINGLE", len(rises))
     await tb.read_state(config)
     checks.finish(plan)
