@@ -2,8 +2,11 @@
 
 import cocotb
 
+from directed_tests import IRQ_ALL, IRQ_MASS_CANCEL
 from fault_tests import (
+    CAUSE_EXPIRED,
     Backdoor,
+    Background,
     FaultPlan,
     ManualExchange,
     active_bank,
@@ -14,14 +17,19 @@ from fault_tests import (
     plant,
     read_log,
     reference_ram,
+    reject_new_address,
     scrub_fix,
+    subset,
 )
-from harness import Account, Instrument, account_words, bring_up, instrument_words, standard_config
+from harness import Account, Instrument, account_words, bring_up, build_sizes, instrument_words, standard_config
 from model import messages as msg
 from traffic import Client, ExchangeOrder, RandomRequests
 
 SCRUB_OFFSETS = range(-30, 9, 2)
 CANCEL_ANSWER_DELAY = 12_000
+MANY_SCOPES = 32
+LATE_ACK_DELAY = 6000
+UNANSWERED_TIMEOUT = 3000
 
 
 async def send_all(tb, client, messages):
@@ -322,6 +330,251 @@ async def mass_cancel_load(dut):
 @cocotb.test()
 async def mass_cancel_late_answers(dut):
     await mass_cancel(dut, 85, (CANCEL_ANSWER_DELAY, CANCEL_ANSWER_DELAY), False)
+
+
+def generated_keys(tb, stream):
+    return [(msg.decode(f.data).session, msg.decode(f.data).clord) for f in tb.epoch.outputs[stream] if f.generated]
+
+
+async def poll_mass_cancel(tb, polls, since, limit):
+    """Read MC_STATUS and IRQ_STATUS in turn until the busy bit clears; return the cycle of the idle read."""
+    while True:
+        status = await tb.read(msg.REG_MC_STATUS)
+        cycle = tb.epoch.apb[-1].cycle
+        irq = await tb.read(msg.REG_IRQ_STATUS)
+        polls.append((cycle, status, irq))
+        if not status & 1:
+            return cycle
+        if tb.cycle - since > limit:
+            raise AssertionError(f"mass cancel still busy {limit} cycles after the command")
+        await tb.cycles(64)
+
+
+@cocotb.test()
+async def mass_cancel_many_scopes(dut):
+    num_sessions, _, num_orders = build_sizes()
+    config = standard_config(sessions=num_sessions, sessions_per_account=1, instruments=4,
+                             instrument=lambda: Instrument(low=10, high=5000, max_quantity=1000))
+    tb = await bring_up(dut, config, seed=86, watchdog_cycles=400_000)
+    client = Client(tb, tb.rng)
+    targets = list(range(MANY_SCOPES))
+    traders = [session for session in range(num_sessions) if session not in targets]
+    scopes = {session: msg.MC_SESSION if session % 2 == 0 else msg.MC_ACCOUNT for session in targets}
+    exchange = ManualExchange(tb, tb.rng, manual=targets, reject_new=0.02, fill=0.5, delay=(4, 80))
+    requests = RandomRequests(client, subset(config, traders, range(4)), tb.rng, tb.num_sessions,
+                              tb.num_instruments, book=exchange.book, cancel=0.1, replace=0.1, malformed=0.02)
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_MASS_CANCEL)
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_ALL)
+
+    # Acknowledge the targets' orders, some of them late, and answer their generated cancels
+    late = set()
+
+    def answer(stream, frame):
+        message = msg.decode(frame.data)
+        if stream != "m_exch" or message.session not in scopes:
+            return
+        key = (message.session, message.clord)
+        if message.type == msg.NEW:
+            exchange.book[key] = ExchangeOrder(message)
+            exchange.schedule(tb.cycle + (LATE_ACK_DELAY if key in late else 30), ("ack", key, None))
+        elif message.type == msg.CANCEL:
+            exchange.schedule(tb.cycle + tb.rng.randint(20, 400), ("cancel", key, None))
+
+    tb.listeners.append(answer)
+
+    # Open three orders on every target session
+    for session in targets:
+        for index in range(3):
+            message = client.new(session, session % 4, index % 2, 100 + session, 10)
+            if index == 2 and session % 4 == 0:
+                late.add((session, message.clord))
+            client.send(message)
+    await tb.drain()
+    await tb.cycles(400)
+    await tb.drain()
+    tb.log.info("%d orders open on %d target sessions by cycle %d, %d of them still waiting for their ack",
+                3 * len(targets), len(targets), tb.cycle, len(late))
+
+    # Keep the other sessions trading, and send orders of the targets around their commands
+    background = Background(tb, client, requests)
+    await tb.cycles(300)
+    state = {"probing": True}
+
+    async def probe():
+        sent = 0
+        while state["probing"]:
+            session = targets[sent % len(targets)]
+            client.send(client.new(session, 1, msg.BUY, 150, 5))
+            sent += 1
+            await tb.cycles(tb.rng.choice((8, 16, 24)))
+        tb.log.info("%d target orders sent around the commands", sent)
+
+    probing = cocotb.start_soon(probe())
+    await tb.cycles(150)
+
+    # Request every target's scope, back to back in random order
+    order = list(targets)
+    tb.rng.shuffle(order)
+    count = len(tb.epoch.apb)
+    for session in order:
+        await tb.write(msg.REG_MC_CMD, scopes[session] | session << 16)
+    writes = {r.data >> 16: r.cycle for r in tb.epoch.apb[count:] if r.write and r.addr == msg.REG_MC_CMD}
+    first, last = min(writes.values()), max(writes.values())
+    tb.log.info("%d MC_CMD writes from cycle %d to %d", len(writes), first, last)
+    polls = []
+    done = await poll_mass_cancel(tb, polls, last, 50 * num_orders)
+    state["probing"] = False
+    await probing
+    await background.stop()
+    while exchange.busy() or not tb.fb_source.idle():
+        await tb.cycles(32)
+    await tb.drain(limit=40_000)
+    tb.log.info("mass cancel done by cycle %d, %d cycles after the last command", done, done - last)
+
+    # Check the spread of the commands and the status bits
+    busy = [(cycle, status) for cycle, status, _ in polls if status & 1]
+    irq_early = [cycle for cycle, status, irq in polls if status & 1 and irq & IRQ_MASS_CANCEL]
+    irq = await tb.read(msg.REG_IRQ_STATUS)
+    tb.log.info("MC_STATUS read busy %d times, first 0x%x; IRQ_STATUS 0x%02x after the idle read",
+                len(busy), busy[0][1] if busy else 0, irq)
+    assert len(writes) == len(targets) and last - first < 200, f"MC_CMD writes took cycles {first} to {last}"
+    assert busy and busy[0][1] & 0xF == 0x7, f"MC_STATUS reads {busy[:4]} after the commands"
+    assert done >= last + 2 * num_orders, f"mass cancel done {done - last} cycles after the last command"
+    assert not irq_early, f"mass cancel interrupt set in cycle {irq_early[0]} while still busy"
+    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without mass cancel done"
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    irq = await tb.read(msg.REG_IRQ_STATUS)
+    assert not irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x}: mass cancel bit not cleared"
+
+    # Check one generated cancel and one notice per open order of each target, and none for the others
+    forwarded = [msg.decode(f.data) for f in tb.epoch.outputs["m_exch"] if not f.generated]
+    opened = sorted((m.session, m.clord) for m in forwarded if m.type == msg.NEW and m.session in scopes)
+    cancels = generated_keys(tb, "m_exch")
+    notices = [msg.decode(f.data) for f in tb.epoch.outputs["m_client"] if f.generated]
+    tb.log.info("%d orders of the targets forwarded, %d generated cancels, %d notices", len(opened), len(cancels),
+                len(notices))
+    assert sorted(cancels) == opened, "generated cancels differ from the targets' open orders"
+    assert sorted((m.session, m.clord) for m in notices) == opened, "cancel notices differ from the open orders"
+    wrong = [(m.session, m.kind) for m in notices if m.kind != scopes[m.session]]
+    assert not wrong, f"cancel notices with the wrong scope: {wrong[:4]}"
+
+    # Check that each target was killed from c0 = w - 14 on
+    killed = {msg.MC_SESSION: msg.SESSION_KILL, msg.MC_ACCOUNT: msg.ACCOUNT_KILL}
+    edges = {"before": 0, "after": 0}
+    for frame in tb.epoch.orders:
+        message = msg.decode(frame.data)
+        if message.session not in scopes or message.type != msg.NEW:
+            continue
+        written = writes[message.session]
+        result = outcome(tb, message)
+        if frame.first >= written - 14:
+            edges["after"] += 1
+            assert result == killed[scopes[message.session]], (
+                f"order {message.session}/{message.clord} with c0 {frame.first}, kill written in {written}, "
+                f"gave {result}")
+        elif frame.first >= first - 200:
+            edges["before"] += 1
+            assert result == "forward", f"order {message.session}/{message.clord} with c0 {frame.first} gave {result}"
+    tb.log.info("target orders near the commands: %d before the kill, %d after it", edges["before"], edges["after"])
+    assert edges["before"] and edges["after"], f"target orders near the commands: {edges}"
+
+    await tb.read(msg.REG_SESSION_KILL)
+    await tb.read(msg.REG_ACCOUNT_KILL)
+    await tb.read(msg.REG_STATUS)
+    await tb.read_state(config)
+    finish(tb, FaultPlan())
+
+
+@cocotb.test()
+async def mass_cancel_unanswered(dut):
+    _, _, num_orders = build_sizes()
+    config = standard_config(sessions=8, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=87, watchdog_cycles=300_000)
+    plan = FaultPlan()
+    plan.age_timeout = True
+    client = Client(tb, tb.rng)
+    exchange = ManualExchange(tb, tb.rng, auto=False)
+    await tb.write(msg.REG_AGE_TIMEOUT, UNANSWERED_TIMEOUT)
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_MASS_CANCEL)
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_ALL)
+    unanswered_session, next_session = 2, 5
+
+    # Open four acknowledged orders on each of two sessions
+    for session in (unanswered_session, next_session):
+        for index in range(4):
+            message = client.send(client.new(session, 1, index % 2, 100 + index, 10))
+            exchange.book[(session, message.clord)] = ExchangeOrder(message)
+    await tb.drain()
+    for book in exchange.book.values():
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    held = sorted(key for key in exchange.book if key[0] == unanswered_session)[1]
+
+    # Answer every generated cancel but one
+    def answer(stream, frame):
+        if stream != "m_exch" or not frame.generated:
+            return
+        message = msg.decode(frame.data)
+        key = (message.session, message.clord)
+        if key != held:
+            exchange.schedule(tb.cycle + 40, ("cancel", key, None))
+
+    tb.listeners.append(answer)
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | unanswered_session << 16)
+    command = tb.epoch.apb[-1].cycle
+    polls = []
+    done = await poll_mass_cancel(tb, polls, command, 20 * num_orders)
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain()
+
+    # Check that the command waited for the age timeout of the unanswered cancel and no longer
+    left = next(f.first for f in tb.epoch.outputs["m_exch"]
+                if f.generated and (msg.decode(f.data).session, msg.decode(f.data).clord) == held)
+    entries = await read_log(tb)
+    expired = [entry for entry in entries if entry[0] == CAUSE_EXPIRED]
+    account = config.sessions[unanswered_session].account
+    tb.log.info("unanswered cancel left in cycle %d; mass cancel written in cycle %d, done by %d (%d after the "
+                "cancel left); log %s", left, command, done, done - left, [entry[:5] for entry in entries])
+    assert len(expired) == 1 and expired[0][2:4] == (0, account) and len(entries) == 1, (
+        f"log {entries}, expected one expired request of account {account}")
+    logged = expired[0][5]
+    plan.fault("expired request", account, logged - 4, logged + 16)
+    plan.at(logged, lambda board: board.model.expire_request(held))
+    assert left + UNANSWERED_TIMEOUT - 80 <= logged <= left + UNANSWERED_TIMEOUT + 16, (
+        f"expired request logged in cycle {logged}, the cancel left in {left}")
+    assert logged < done <= logged + 8 * num_orders, f"done in cycle {done}, request expired in {logged}"
+    irq = await tb.read(msg.REG_IRQ_STATUS)
+    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without mass cancel done"
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    rejecting = await tb.read(reject_new_address(account))
+    assert rejecting >> account & 1, f"REJECT_NEW 0x{rejecting:x} without account {account}"
+
+    # Serve the next command, which must not send the expired order a second cancel
+    count = len(tb.epoch.apb)
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | next_session << 16)
+    command = tb.epoch.apb[count].cycle
+    done = await poll_mass_cancel(tb, polls, command, 20 * num_orders)
+    while exchange.busy():
+        await tb.cycles(32)
+    await tb.drain()
+    cancels = generated_keys(tb, "m_exch")
+    expected = sorted(exchange.book)
+    tb.log.info("next mass cancel written in cycle %d, done by %d; %d generated cancels in all", command, done,
+                len(cancels))
+    assert sorted(cancels) == expected, f"generated cancels {sorted(cancels)}, expected one for each of {expected}"
+    irq = await tb.read(msg.REG_IRQ_STATUS)
+    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without the second mass cancel done"
+
+    # Answer the held cancel late, which must still match its order
+    exchange.send(exchange.feedback(msg.CANCEL_ACK, exchange.book[held], kind=msg.KIND_CANCEL))
+    await tb.drain()
+    await tb.cycles(40)
+    entries = await read_log(tb)
+    assert not entries, f"late cancel-ack logged {[entry[:5] for entry in entries]}"
+    await tb.read(msg.REG_STATUS)
+    await tb.read_state(config)
+    finish(tb, plan)
 
 
 @cocotb.test()
