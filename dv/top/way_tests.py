@@ -22,13 +22,14 @@ from fault_tests import (
     plant,
     position_ram,
     read_log,
+    recover_command,
     reject_new_address,
     scrub_fix,
     wait_outcomes,
 )
 from harness import Instrument, TestbenchError, bring_up, build_sizes, standard_config
 from model import messages as msg
-from model.ptr_model import key_log_entry, order_key_count, position_key_count
+from model.ptr_model import key_buckets, key_log_entry, order_key_count, position_key_count
 from order_tests import check_ways, full_bucket_plan, way_names
 from traffic import Client, Exchange, ExchangeOrder
 
@@ -77,6 +78,7 @@ class FullBucket:
         num_sessions, num_instruments, num_orders = build_sizes()
         self.target, fillers, places, _, _, _ = full_bucket_plan(num_sessions, num_instruments, num_orders, tb.log)
         names = way_names(places, num_orders)
+        self.names = names
 
         # Enter the fillers and check each key against the placement rule
         empty = key_image(tb, backdoor)
@@ -101,10 +103,12 @@ class FullBucket:
         tb.log.info("bucket %d/%d holds %s; target %d/%d", self.bank, self.bucket,
                     ", ".join(f"way {way} {key[0]}/{key[1]}" for way, key in enumerate(self.keys)), *self.target)
 
-    def clord_word(self, way):
+    def clord_word(self, way, bank=None, bucket=None):
         """Which of a way's two words holds its client order ID."""
-        words = way_words(self.image, self.bank, self.bucket, way)
-        return next(word for word in range(2) if words[word] & DATA_MASK == self.keys[way][1])
+        if bank is None:
+            bank, bucket = self.bank, self.bucket
+        words = way_words(self.image, bank, bucket, way)
+        return next(word for word in range(2) if words[word] & DATA_MASK == self.names[(bank, bucket, way)][1])
 
 
 async def start_pair(tb, client, exchange, message, feedback, feedback_start):
@@ -476,6 +480,79 @@ async def key_log_way_clear(dut):
     tb.log.info("counters rose by %s with %d order-key log entries", rises, len(keyed))
     checks.expect(rises == {"CNT_ECC_SINGLE": 0, "CNT_ECC_DOUBLE": len(keyed), "CNT_FAULTS": len(keyed)},
                   f"counters rose by {rises} for {len(keyed)} logged reads of one poisoned way")
+
+    # Poison one way in the target's bank 1 and bank 2 buckets, which its own new order reads together
+    target = full.target
+    homes = key_buckets(*target, tb.num_orders)
+    planted = {}
+    for bank in (2, 1):
+        way = tb.rng.randrange(msg.KEY_WAYS)
+        bucket = homes[bank]
+        column = 2 * way + full.clord_word(way, bank, bucket)
+        index = bank * tb.num_orders // 8 + bucket
+        planted[index] = way
+        cell = await plant(tb, backdoor, f"bank {bank} way {way} client order ID word",
+                           *key_cell(bank, bucket, column), [5, 21])
+        plan.at(cell.cycle, lambda board, index=index, way=way: board.model.plant_key_error(index, way))
+    start = await counters(tb)
+
+    # Send the target and clear what each log entry names, until a read finds nothing
+    cleared = []
+    logged = []
+    while len(cleared) < len(planted):
+        since = tb.cycle
+        reader = client.send(client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1]))
+        result = (await wait_outcomes(tb, [reader], since))[0]
+        await tb.drain()
+        c0 = next(f.first for f in tb.epoch.orders if f.first >= since)
+        entries = await read_log(tb)
+        keyed = [entry for entry in entries if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1)]
+        own = next((entry for entry in keyed if c0 - 4 <= entry[5] <= c0 + 44), None)
+        left = [(index, way) for index, way in planted.items() if index not in cleared]
+        expected = key_log_entry(left)
+        tb.log.info("target order c0 %d gave %s; log entries %s, expected entry 0x%05x",
+                    c0, msg.reason_name(result) if isinstance(result, int) else result,
+                    [(entry[4], entry[5]) for entry in keyed], expected)
+        checks.expect(result == msg.TABLE_ERROR, f"target order with poisoned ways in its buckets gave {result}")
+        if own is None:
+            checks.expect(False, f"no order-key log entry from the target order with c0 {c0}")
+            break
+        checks.expect(own[4] == expected, f"log entry field 0x{own[4]:x}, expected 0x{expected:x}")
+        for entry in keyed:
+            logged.append(entry)
+            plan.fault("order key read", None, entry[5] - 24, entry[5] + 16)
+            plan.count(entry[5], "CNT_ECC_DOUBLE")
+        index = own[4] & 0xFFFF
+        mask = own[4] >> 16 & 0xF
+        for way in range(msg.KEY_WAYS):
+            if mask >> way & 1:
+                status = await clear_way(tb, index, way)
+                tb.log.info("clear way %d/%d: status %d", index, way, status)
+                checks.expect(status == msg.STATUS_UNCORRECTABLE, f"clear of way {index}/{way} returned {status}")
+        cleared.append(index)
+    checks.expect(sorted(cleared) == sorted(planted), f"ways cleared in buckets {cleared}, planted in {planted}")
+    entries = await read_log(tb)
+    for entry in entries:
+        logged.append(entry)
+        plan.fault("order key read", None, entry[5] - 24, entry[5] + 16)
+        plan.count(entry[5], "CNT_ECC_DOUBLE")
+
+    # Recover the global scope and place the target
+    await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+    refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+    await tb.cycles(40)
+    since = tb.cycle
+    reader = client.send(client.new(target[0], 1, msg.BUY, 100, 10, clord=target[1]))
+    result = (await wait_outcomes(tb, [reader], since))[0]
+    await tb.drain()
+    end = await counters(tb)
+    rises = {name: end[name] - start[name] for name in end}
+    tb.log.info("global clear refused %d; target order then gave %s; counters rose by %s with %d log entries",
+                refused, result, rises, len(logged))
+    checks.expect(not refused, "global clear refused")
+    checks.expect(result == "forward", f"target order after the clears gave {result}")
+    checks.expect(rises == {"CNT_ECC_SINGLE": 0, "CNT_ECC_DOUBLE": len(logged), "CNT_FAULTS": len(logged)},
+                  f"counters rose by {rises} for {len(logged)} logged reads")
     await tb.read_state(config)
     checks.finish(plan)
 
