@@ -520,6 +520,12 @@ async def mass_cancel_unanswered(dut):
             exchange.schedule(tb.cycle + 40, ("cancel", key, None))
 
     tb.listeners.append(answer)
+
+    # Refuse a command with no scope and one past the last account
+    for malformed in (unanswered_session << 16, msg.MC_ACCOUNT | tb.num_sessions << 16):
+        await tb.write(msg.REG_MC_CMD, malformed, error_expected=True)
+    tb.log.info("malformed MC_CMD writes got pslverr by cycle %d", tb.cycle)
+
     await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | unanswered_session << 16)
     command = tb.epoch.apb[-1].cycle
     polls = []
