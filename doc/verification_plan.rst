@@ -154,7 +154,6 @@ and logs that it did. This happens for these cases:
 * reject-new set by a fault, from the cycle before the detecting event to 16
   cycles after it, and cleared by a recovery command, from its write to the
   read that shows the command done;
-* a kill set by a mass cancel, within three cycles of the ``MC_CMD`` write;
 * the length and version bytes of generated cancels and cancel notices, which
   may be zero (as the layout says of every other byte) or 64 and 1, provided
   one reading is used throughout;
@@ -222,9 +221,15 @@ Checks
        sequence numbers and throttle state of every session in use. Each word
        must equal the model exactly
    * - Mass cancel
-     - Each generated cancel names an open order of the scope with no
-       request pending, at most one per order, each with its cancel notice.
-       When ``MC_STATUS`` shows done, no order of the scope is left open
+     - Each generated cancel names an open order of a requested scope with
+       no request pending, at most one per order, each with its cancel
+       notice, whose scope byte names the session, else the account, else
+       the global scope. A well-formed ``MC_CMD`` never gets ``pslverr`` and
+       a malformed one always does. ``MC_STATUS`` shows busy from two cycles
+       after a command until at least one pass (2 × ``NUM_ORDERS`` cycles)
+       after the latest one, with the bit of each kind of scope requested
+       in that pass. When it shows done, no order of a requested scope is
+       left open unless its request has expired
    * - Watchdog
      - A test that runs past its cycle budget fails on the watchdog
 
@@ -574,6 +579,29 @@ way.
    * - ``mass_cancel_late_answers[min]``
      - With the age check off, the command stays busy until the exchange
        has answered every generated cancel
+   * - ``mass_cancel_many_scopes[min]``
+     - Sessions 0 to 31, each on its own account with three acknowledged
+       orders (one of them on every fourth session acknowledged only after
+       the commands), get ``MC_CMD`` in random order within 200 cycles,
+       session scope for even sessions and account scope for odd ones,
+       while sessions 32 to 63 trade at line rate and orders of the
+       targets arrive around the commands. Every order of a target with
+       ``c0`` from its write minus 14 on gets the kill of its scope and
+       every earlier one is forwarded. Every open order of a target gets
+       exactly one generated cancel and notice with its scope, no other
+       session gets any, ``MC_STATUS`` reads 0x7 after the commands and
+       done no sooner than one pass after the last, and the mass cancel
+       interrupt is set only then
+   * - ``mass_cancel_unanswered[min]``
+     - ``AGE_TIMEOUT`` of 3,000, a session mass cancel of four acknowledged
+       orders with one generated cancel left unanswered. The expired
+       request is logged (cause 0x07, the session's account) within 80
+       cycles before the cancel's first beat plus ``AGE_TIMEOUT``, the
+       account goes into reject-new, and the command is done after that
+       fault and within two passes of it, with the interrupt. A malformed
+       ``MC_CMD`` gets ``pslverr``. A mass cancel of a second session then
+       sends one cancel to each of its orders and none again to the
+       expired one, and the late cancel-ack still matches its order
    * - ``unsolicited_cancel[min]``
      - Cancel-ack kind 0 with a cancel, a replace or nothing pending, and
        before an ack
@@ -686,14 +714,32 @@ way.
        reads it with a partial fill of a third way matched 2 cycles before,
        2 after or 4 after its ``c12``, and a delete (the key's cancel-ack)
        is matched at those offsets from a duplicate new order that reads the
-       bucket. The corrupted word must read back corrected, way 1 must hold
-       the key or be empty as the round gives, no other way may change, and
-       each error must add 1 or 2 to ``CNT_ECC_SINGLE`` with no fault
+       bucket. The corrupted word must read back corrected once the walker
+       has rewritten it, way 1 must hold the key or be empty as the round
+       gives, and no other way may change. Each error must add exactly one
+       to ``CNT_ECC_SINGLE`` in a placement and two in a delete, whose
+       duplicate holds the key of the error's way, with no fault
    * - ``key_single_count_once[min]``
      - A single-bit error in one way of a full bucket read by a duplicate
        new order and a partial fill matched 2 cycles after and before its
-       ``c12``. Each error must add exactly 1 to ``CNT_ECC_SINGLE``. Marked
-       as an expected failure (see Known issues in the README)
+       ``c12``, then in the duplicate's way and in the fill's way. The word
+       stays in the RAM until the walker rewrites it, and each error must
+       add exactly one to ``CNT_ECC_SINGLE`` for each read whose key its
+       way holds and one for the walker
+   * - ``key_log_way_clear[min]``
+     - A double-bit error in the client order ID word of one way of a full
+       bucket, planted as a cancel of its order arrives. The cancel gets
+       table error, and the test takes the bucket and the way from the
+       first table 11 log entry (bits 15:0 and the one bit set in 19:16)
+       and checks them against the plant. Clear way of that way returns 4
+       and empties only it, and the other three orders are then filled in
+       part, cancelled and cancel-acked. Then a way in each of the target
+       key's bank 1 and bank 2 buckets is poisoned. Each new order of the
+       target gets table error, its log entry names the lowest bank left,
+       and the test clears the ways its mask names until both are gone.
+       After a global recovery the target is forwarded. Every logged read
+       adds one to ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` and none to
+       ``CNT_ECC_SINGLE``
    * - ``key_double_neighbours[min]``
      - A double-bit error in the slot word of one way of a full bucket, read
        by a cancel of that way's order while the cancel-ack of another order
@@ -706,7 +752,9 @@ way.
        way of the bucket, the key of ``key_single_neighbours`` is placed and
        deleted with its table op from 14 cycles before to 2 cycles after
        the scrubber's rewrite of that way, with the error planted 40 cycles
-       ahead. The checks are those of ``key_single_neighbours``
+       ahead. The checks are those of ``key_single_neighbours``, and no
+       table op holds the key of the error's way, so each error must add
+       exactly one
    * - ``position_single_neighbours[min]``
      - Resting buys on 200 positions find two accounts' positions in one set.
        Six single-bit errors are planted in the key, executed net, open buy
@@ -714,9 +762,11 @@ way.
        first position while a fill on the same or the other position has its
        increase 2 cycles before, 2 after or 4 after the order's ``c12``.
        Only the two ways may change, a key word must read back corrected,
-       every value must match the model, and ``CNT_ECC_SINGLE`` must rise by
-       one per error with no fault. The key word error read by the fill's
-       increase before the order rewrites the way counts twice
+       and every value must match the model, with no fault.
+       ``CNT_ECC_SINGLE`` must rise by one for a data word, and for a key
+       word by one for each op on the set up to and including the first that
+       writes its way. A fill's release is taken to issue after an order op
+       at ``fL + 10`` and before one at ``fL + 26``, which gives a range
    * - ``position_double_neighbours[min]``
      - A double-bit error in the open buy word of one position of a shared
        set, read by an order on it while a fill on the other account's
@@ -730,9 +780,9 @@ way.
        planted 30 cycles before the scrubber's rewrite of that set, while a
        fill on the other position increases from 14 cycles before to 2
        cycles after the rewrite. Only the filled way may change.
-       ``CNT_ECC_SINGLE`` must rise by two when the increase issues before
-       the scrub op, which leaves the word for the scrubber, and by one
-       otherwise
+       ``CNT_ECC_SINGLE`` must rise by one for the scrubber and one for each
+       of the fill's increase and release that issues before the scrub op,
+       which is taken to issue 4 to 7 cycles before the word changes
    * - ``exposure_single_neighbours[min]``
      - Seven acknowledged sells rest on one account. Six single-bit errors
        are planted in the low or high word of its executed sell or open
@@ -769,14 +819,14 @@ way.
        including a write of zero quantities that frees the way and a write
        that places it again. Both positions must read back as written or as
        they were, and every error left in place must read back corrected.
-       An error in the other position's key word is counted by the write
-       when the write reads it and again by the scrubber, so
-       ``CNT_ECC_SINGLE`` rises by two for one planted before the command
-       and by one or two otherwise. An error in the other position's data
-       words is counted once, and one in the written position at most once,
-       because the write overwrites a flip made after its read. A position
-       invalidate completes with bad command, changes nothing and leaves the
-       error to the scrubber, which counts it once
+       A key word of the other position is counted by the write and again
+       by the scrubber, so it adds two when planted before the command and
+       one or two after it. A word of the written position adds one when
+       planted before the command and none or one after it, because the
+       write overwrites a flip made after its read. A data word of the
+       other position adds one, from the scrubber. A position invalidate
+       completes with bad command, changes nothing and leaves the error to
+       the scrubber, which counts it once
 
 Coverage
 --------
@@ -1002,6 +1052,12 @@ Not yet covered
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket;
+* a second ``MC_CMD`` for a scope that is still requested, which restarts
+  it, an ``MC_CMD`` written while a table command is busy, and a kill
+  cleared through the kill registers while its scope is requested;
+* an order of a requested scope whose generated cancel finds the age queue
+  full (age entry lost), and a write of 0 to ``AGE_TIMEOUT`` while a
+  generated cancel waits;
 * filling the order table with random keys, churn at full load, and the
   position table near its occupancy (the ord and exp unit tests do these);
 * the order-table fill on the maximum build (32,768 orders would take about
