@@ -225,11 +225,13 @@ Checks
        no request pending, at most one per order, each with its cancel
        notice, whose scope byte names the session, else the account, else
        the global scope. A well-formed ``MC_CMD`` never gets ``pslverr`` and
-       a malformed one always does. ``MC_STATUS`` shows busy from two cycles
-       after a command until at least one pass (2 × ``NUM_ORDERS`` cycles)
-       after the latest one, with the bit of each kind of scope requested
-       in that pass. When it shows done, no order of a requested scope is
-       left open unless its request has expired
+       a malformed one always does. From two cycles after a command until
+       one pass (2 × ``NUM_ORDERS`` cycles) after it, ``MC_STATUS`` shows
+       busy and the bit of the scope's kind, and the scope's bit in
+       ``MC_SESSION_PENDING`` or ``MC_ACCOUNT_PENDING`` is set. When a
+       scope reads done, no order it covers is left open unless its
+       request has expired, and no pending bit is set for a scope without
+       a command
    * - Watchdog
      - A test that runs past its cycle budget fails on the watchdog
 
@@ -588,16 +590,18 @@ way.
        targets arrive around the commands. Every order of a target with
        ``c0`` from its write minus 14 on gets the kill of its scope and
        every earlier one is forwarded. Every open order of a target gets
-       exactly one generated cancel and notice with its scope, no other
-       session gets any, ``MC_STATUS`` reads 0x7 after the commands and
-       done no sooner than one pass after the last, and the mass cancel
-       interrupt is set only then
+       exactly one generated cancel and notice with its scope, and no other
+       session gets any. After the commands ``MC_STATUS`` reads 0x7 and the
+       pending words hold exactly the scopes written. Each pending bit
+       clears once, no sooner than a pass after its own command, and the
+       mass cancel interrupt, cleared at every poll, is read set at exactly
+       the polls around which some scope was first read done
    * - ``mass_cancel_unanswered[min]``
      - ``AGE_TIMEOUT`` of 3,000, a session mass cancel of four acknowledged
        orders with one generated cancel left unanswered. The expired
        request is logged (cause 0x07, the session's account) within 80
        cycles before the cancel's first beat plus ``AGE_TIMEOUT``, the
-       account goes into reject-new, and the command is done after that
+       account goes into reject-new, and the scope is done after that
        fault and within two passes of it, with the interrupt. A malformed
        ``MC_CMD`` gets ``pslverr``. A mass cancel of a second session then
        sends one cancel to each of its orders and none again to the

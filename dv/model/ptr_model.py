@@ -1190,10 +1190,12 @@ class PtrModel:
         self.mass_cancel["requests"][(scope, index)] = cycle
         self.mass_cancel["last"] = cycle
 
-    def mass_cancel_done(self):
-        """Forget the requested scopes once the busy bit reads clear."""
-        if self.mass_cancel is not None:
-            self.mass_cancel["requests"] = {}
+    def covers(self, order, scope, index):
+        if scope == MC_GLOBAL:
+            return True
+        if scope == MC_ACCOUNT:
+            return order.account == index
+        return order.session == index
 
     def notice_scope(self, order):
         """Scope byte of a cancel notice: the session's, else the account's, else the global scope."""
@@ -1216,6 +1218,6 @@ class PtrModel:
             order.expired = True
             self.note(f"pending request of order {key[0]}/{key[1]} expired")
 
-    def open_for_mass_cancel(self, order):
-        """An order keeps its scope busy while its key is in the table, unless its request expired."""
-        return self.in_mass_cancel(order) and not order.expired
+    def open_in_scope(self, scope, index):
+        """Orders that keep a scope pending: every order it covers whose key is in the table, unless expired."""
+        return [order for order in self.orders.values() if self.covers(order, scope, index) and not order.expired]

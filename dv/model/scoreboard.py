@@ -694,6 +694,10 @@ class Scoreboard:
                 expect(model.errlog_held, 0x1F)
         elif addr == msg.REG_MC_STATUS:
             self.check_mass_cancel_status(cycle, value, where)
+        elif msg.REG_MC_SESSION_PENDING <= addr < msg.REG_MC_SESSION_PENDING + 4 * msg.KILL_WORDS:
+            self.check_pending_word(msg.MC_SESSION, (addr - msg.REG_MC_SESSION_PENDING) // 4, cycle, value, where)
+        elif msg.REG_MC_ACCOUNT_PENDING <= addr < msg.REG_MC_ACCOUNT_PENDING + 4 * msg.KILL_WORDS:
+            self.check_pending_word(msg.MC_ACCOUNT, (addr - msg.REG_MC_ACCOUNT_PENDING) // 4, cycle, value, where)
         elif addr in (msg.REG_IRQ_STATUS, msg.REG_CYCLE_HI, msg.REG_ERRLOG_CAUSE, msg.REG_ERRLOG_ENTRY,
                       msg.REG_ERRLOG_TIME_LO, msg.REG_ERRLOG_TIME_HI):
             pass
@@ -702,35 +706,53 @@ class Scoreboard:
         else:
             expect(0)
 
+    def scope_done(self, scope, index, written, cycle, where):
+        """Check a scope that reads done and forget it."""
+        model = self.model
+        if cycle < written + 2 * self.num_orders:
+            self.error(f"{where}: mass cancel scope {scope}/{index} done {cycle - written} cycles after its MC_CMD "
+                       f"of cycle {written}, less than one pass of {2 * self.num_orders}")
+        for order in model.open_in_scope(scope, index):
+            self.error(f"{where}: scope {scope}/{index} done with order {order.session}/{order.clord} still open")
+        del model.mass_cancel["requests"][(scope, index)]
+
     def check_mass_cancel_status(self, cycle, value, where, kinds=True):
         """Busy from the cycle after a request until a full later pass finds its scopes closed."""
-        model = self.model
-        mass = model.mass_cancel
+        mass = self.model.mass_cancel
         requests = mass["requests"] if mass is not None else {}
+        settled = {key: written for key, written in requests.items() if cycle >= written + 2}
+        if not settled:
+            return
         busy = value & 1
-        if not requests:
-            return
-        last = mass["last"]
-        if cycle < last + 2:
-            return
         if not busy:
-            if cycle < last + 2 * self.num_orders:
-                self.error(f"{where}: mass cancel done {cycle - last} cycles after the MC_CMD of cycle {last}, "
-                           f"less than one pass of {2 * self.num_orders}")
             if kinds and value & 0xE:
-                self.error(f"{where}: MC_STATUS 0x{value:x} shows requested scopes while not busy")
-            for order in model.orders.values():
-                if model.open_for_mass_cancel(order):
-                    self.error(f"{where}: mass cancel done with order {order.session}/{order.clord} still open")
-            model.mass_cancel_done()
+                self.error(f"{where}: MC_STATUS 0x{value:x} shows pending scopes while not busy")
+            for (scope, index), written in settled.items():
+                self.scope_done(scope, index, written, cycle, where)
             return
         if kinds:
             for scope, bit in ((msg.MC_SESSION, 1), (msg.MC_ACCOUNT, 2), (msg.MC_GLOBAL, 3)):
-                recent = [written for (kind, _), written in requests.items() if kind == scope]
-                if any(written + 2 <= cycle < written + 2 * self.num_orders for written in recent) \
-                        and not value >> bit & 1:
+                young = [written for (kind, _), written in settled.items()
+                         if kind == scope and cycle < written + 2 * self.num_orders]
+                if young and not value >> bit & 1:
                     self.error(f"{where}: MC_STATUS 0x{value:x} without bit {bit}, a scope of that kind "
                                "was requested less than a pass ago")
+            if (msg.MC_GLOBAL, 0) in settled and not value >> 3 & 1:
+                self.scope_done(msg.MC_GLOBAL, 0, settled[(msg.MC_GLOBAL, 0)], cycle, where)
+
+    def check_pending_word(self, scope, word, cycle, value, where):
+        """Compare a word of MC_SESSION_PENDING or MC_ACCOUNT_PENDING with the scopes requested."""
+        mass = self.model.mass_cancel
+        requests = mass["requests"] if mass is not None else {}
+        for bit in range(32):
+            index = 32 * word + bit
+            written = requests.get((scope, index))
+            read = value >> bit & 1
+            if index >= self.num_sessions or written is None:
+                if read:
+                    self.error(f"{where}: pending bit of scope {scope}/{index} set with no MC_CMD pending")
+            elif cycle >= written + 2 and not read:
+                self.scope_done(scope, index, written, cycle, where)
 
     # End of the epoch
 

@@ -336,18 +336,73 @@ def generated_keys(tb, stream):
     return [(msg.decode(f.data).session, msg.decode(f.data).clord) for f in tb.epoch.outputs[stream] if f.generated]
 
 
+class Poll:
+    def __init__(self, cycle, status, sessions, accounts, irq):
+        self.cycle = cycle
+        self.status = status
+        self.sessions = sessions
+        self.accounts = accounts
+        self.irq = irq
+
+
 async def poll_mass_cancel(tb, polls, since, limit):
-    """Read MC_STATUS and IRQ_STATUS in turn until the busy bit clears; return the cycle of the idle read."""
+    """Read MC_STATUS, the first pending words and IRQ_STATUS until busy clears; return the idle read's cycle.
+
+    A set mass cancel interrupt is cleared at once, so that every later pass boundary that ends a scope shows.
+    """
     while True:
         status = await tb.read(msg.REG_MC_STATUS)
         cycle = tb.epoch.apb[-1].cycle
+        sessions = await tb.read(msg.REG_MC_SESSION_PENDING)
+        accounts = await tb.read(msg.REG_MC_ACCOUNT_PENDING)
         irq = await tb.read(msg.REG_IRQ_STATUS)
-        polls.append((cycle, status, irq))
+        polls.append(Poll(cycle, status, sessions, accounts, irq))
+        if irq & IRQ_MASS_CANCEL:
+            await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
         if not status & 1:
             return cycle
         if tb.cycle - since > limit:
             raise AssertionError(f"mass cancel still busy {limit} cycles after the command")
         await tb.cycles(64)
+
+
+def check_pending(tb, polls, writes, scopes, num_orders):
+    """Check that each scope's pending bit clears once, no sooner than a pass after its write, with the interrupt.
+
+    Returns the cycle of the first poll that read each scope done.
+    """
+    done = {}
+    previous = None
+    for poll in polls:
+        for session, scope in scopes.items():
+            bits = poll.sessions if scope == msg.MC_SESSION else poll.accounts
+            pending = bits >> session & 1
+            if session in done:
+                assert not pending, f"pending bit of session {session} set again in cycle {poll.cycle}"
+            elif not pending:
+                done[session] = poll.cycle
+        others = {session for session in range(32) if session not in scopes}
+        stray = [session for session in others if (poll.sessions | poll.accounts) >> session & 1]
+        assert not stray, f"pending bits of sessions {stray} set in cycle {poll.cycle}"
+        previous = poll
+    assert previous is not None and not previous.status & 0xF, f"MC_STATUS reads 0x{previous.status:x} at the end"
+    early = {session: cycle for session, cycle in done.items() if cycle < writes[session] + 2 * num_orders}
+    assert not early, f"scopes read done less than a pass after their MC_CMD: {early}"
+
+    # Every interrupt needs a scope read done in the same poll or the next one, and every such poll an interrupt
+    ends = sorted(set(done.values()))
+    cycles = [poll.cycle for poll in polls]
+    raised = [poll.cycle for poll in polls if poll.irq & IRQ_MASS_CANCEL]
+    for cycle in raised:
+        position = cycles.index(cycle)
+        assert any(end in cycles[position:position + 2] for end in ends), (
+            f"mass cancel interrupt read in cycle {cycle} with no scope done around it")
+    for end in ends:
+        position = cycles.index(end)
+        assert any(cycle in cycles[max(position - 1, 0):position + 2] for cycle in raised), (
+            f"scopes done by cycle {end} without the mass cancel interrupt")
+    tb.log.info("%d scopes read done at %d distinct polls, %d interrupts", len(done), len(ends), len(raised))
+    return done
 
 
 @cocotb.test()
@@ -431,20 +486,18 @@ async def mass_cancel_many_scopes(dut):
     await tb.drain(limit=40_000)
     tb.log.info("mass cancel done by cycle %d, %d cycles after the last command", done, done - last)
 
-    # Check the spread of the commands and the status bits
-    busy = [(cycle, status) for cycle, status, _ in polls if status & 1]
-    irq_early = [cycle for cycle, status, irq in polls if status & 1 and irq & IRQ_MASS_CANCEL]
-    irq = await tb.read(msg.REG_IRQ_STATUS)
-    tb.log.info("MC_STATUS read busy %d times, first 0x%x; IRQ_STATUS 0x%02x after the idle read",
-                len(busy), busy[0][1] if busy else 0, irq)
+    # Check the spread of the commands and the pending bits of every scope
+    first_poll = polls[0]
+    session_mask = sum(1 << session for session, scope in scopes.items() if scope == msg.MC_SESSION)
+    account_mask = sum(1 << session for session, scope in scopes.items() if scope == msg.MC_ACCOUNT)
+    tb.log.info("first poll in cycle %d: MC_STATUS 0x%x, session pending 0x%08x, account pending 0x%08x",
+                first_poll.cycle, first_poll.status, first_poll.sessions, first_poll.accounts)
     assert len(writes) == len(targets) and last - first < 200, f"MC_CMD writes took cycles {first} to {last}"
-    assert busy and busy[0][1] & 0xF == 0x7, f"MC_STATUS reads {busy[:4]} after the commands"
-    assert done >= last + 2 * num_orders, f"mass cancel done {done - last} cycles after the last command"
-    assert not irq_early, f"mass cancel interrupt set in cycle {irq_early[0]} while still busy"
-    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without mass cancel done"
-    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
-    irq = await tb.read(msg.REG_IRQ_STATUS)
-    assert not irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x}: mass cancel bit not cleared"
+    assert first_poll.status & 0xF == 0x7 and first_poll.sessions == session_mask \
+        and first_poll.accounts == account_mask, "pending bits after the commands differ from the scopes written"
+    finished = check_pending(tb, polls, writes, scopes, num_orders)
+    tb.log.info("scopes read done from %d to %d cycles after their commands",
+                min(finished[s] - writes[s] for s in finished), max(finished[s] - writes[s] for s in finished))
 
     # Check one generated cancel and one notice per open order of each target, and none for the others
     forwarded = [msg.decode(f.data) for f in tb.epoch.outputs["m_exch"] if not f.generated]
@@ -550,9 +603,7 @@ async def mass_cancel_unanswered(dut):
     assert left + UNANSWERED_TIMEOUT - 80 <= logged <= left + UNANSWERED_TIMEOUT + 16, (
         f"expired request logged in cycle {logged}, the cancel left in {left}")
     assert logged < done <= logged + 8 * num_orders, f"done in cycle {done}, request expired in {logged}"
-    irq = await tb.read(msg.REG_IRQ_STATUS)
-    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without mass cancel done"
-    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    check_pending(tb, polls, {unanswered_session: command}, {unanswered_session: msg.MC_SESSION}, num_orders)
     rejecting = await tb.read(reject_new_address(account))
     assert rejecting >> account & 1, f"REJECT_NEW 0x{rejecting:x} without account {account}"
 
@@ -560,6 +611,7 @@ async def mass_cancel_unanswered(dut):
     count = len(tb.epoch.apb)
     await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | next_session << 16)
     command = tb.epoch.apb[count].cycle
+    polls = []
     done = await poll_mass_cancel(tb, polls, command, 20 * num_orders)
     while exchange.busy():
         await tb.cycles(32)
@@ -569,8 +621,7 @@ async def mass_cancel_unanswered(dut):
     tb.log.info("next mass cancel written in cycle %d, done by %d; %d generated cancels in all", command, done,
                 len(cancels))
     assert sorted(cancels) == expected, f"generated cancels {sorted(cancels)}, expected one for each of {expected}"
-    irq = await tb.read(msg.REG_IRQ_STATUS)
-    assert irq & IRQ_MASS_CANCEL, f"IRQ_STATUS 0x{irq:02x} without the second mass cancel done"
+    check_pending(tb, polls, {next_session: command}, {next_session: msg.MC_SESSION}, num_orders)
 
     # Answer the held cancel late, which must still match its order
     exchange.send(exchange.feedback(msg.CANCEL_ACK, exchange.book[held], kind=msg.KIND_CANCEL))
