@@ -351,16 +351,17 @@ async def poll_mass_cancel(tb, polls, since, limit):
     A set mass cancel interrupt is cleared at once, so that every later pass boundary that ends a scope shows.
     """
     while True:
+        count = len(tb.epoch.apb)
         status = await tb.read(msg.REG_MC_STATUS)
-        cycle = tb.epoch.apb[-1].cycle
         sessions = await tb.read(msg.REG_MC_SESSION_PENDING)
         accounts = await tb.read(msg.REG_MC_ACCOUNT_PENDING)
         irq = await tb.read(msg.REG_IRQ_STATUS)
-        polls.append(Poll(cycle, status, sessions, accounts, irq))
+        await tb.cycles(1)
+        polls.append(Poll(tb.epoch.apb[count].cycle, status, sessions, accounts, irq))
         if irq & IRQ_MASS_CANCEL:
             await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
         if not status & 1:
-            return cycle
+            return polls[-1].cycle
         if tb.cycle - since > limit:
             raise AssertionError(f"mass cancel still busy {limit} cycles after the command")
         await tb.cycles(64)
@@ -473,13 +474,15 @@ async def mass_cancel_many_scopes(dut):
     count = len(tb.epoch.apb)
     for session in order:
         await tb.write(msg.REG_MC_CMD, scopes[session] | session << 16)
+    await tb.cycles(1)
     writes = {r.data >> 16: r.cycle for r in tb.epoch.apb[count:] if r.write and r.addr == msg.REG_MC_CMD}
     first, last = min(writes.values()), max(writes.values())
     tb.log.info("%d MC_CMD writes from cycle %d to %d", len(writes), first, last)
-    polls = []
-    done = await poll_mass_cancel(tb, polls, last, 50 * num_orders)
+    await tb.cycles(200)
     state["probing"] = False
     await probing
+    polls = []
+    done = await poll_mass_cancel(tb, polls, last, 50 * num_orders)
     await background.stop()
     while exchange.busy() or not tb.fb_source.idle():
         await tb.cycles(32)
@@ -579,8 +582,10 @@ async def mass_cancel_unanswered(dut):
         await tb.write(msg.REG_MC_CMD, malformed, error_expected=True)
     tb.log.info("malformed MC_CMD writes got pslverr by cycle %d", tb.cycle)
 
+    count = len(tb.epoch.apb)
     await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | unanswered_session << 16)
-    command = tb.epoch.apb[-1].cycle
+    await tb.cycles(1)
+    command = tb.epoch.apb[count].cycle
     polls = []
     done = await poll_mass_cancel(tb, polls, command, 20 * num_orders)
     while exchange.busy():
