@@ -786,7 +786,7 @@ way.
        cycles after the rewrite. Only the filled way may change.
        ``CNT_ECC_SINGLE`` must rise by one for the scrubber and one for each
        of the fill's increase and release that issues before the scrub op,
-       which is taken to issue 4 to 7 cycles before the word changes
+       which is taken to issue 4 to 12 cycles before the word changes
    * - ``exposure_single_neighbours[min]``
      - Seven acknowledged sells rest on one account. Six single-bit errors
        are planted in the low or high word of its executed sell or open

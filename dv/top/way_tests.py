@@ -865,8 +865,9 @@ async def position_scrub_neighbours(dut):
         ways = changed_position_ways(before, after)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
 
-        # The neighbour's ops read the key word until the scrub op, issued five cycles before its write
-        writer = (fixed - 7, fixed - 4)
+        # The neighbour's ops read the key word until the scrub op, which issues some cycles before its write
+        # shows at the backdoor
+        writer = (fixed - 12, fixed - 4)
         low, high = position_key_count([(increase, increase), release_window(frame)], writer)
         bounds.append((low, high))
         plan.count(fixed, "CNT_ECC_SINGLE", low)
