@@ -739,7 +739,8 @@ way.
        and empties only it, and the other three orders are then filled in
        part, cancelled and cancel-acked. Then a way in each of the target
        key's bank 1 and bank 2 buckets is poisoned. Each new order of the
-       target gets table error, its log entry names the lowest bank left,
+       target gets table error or, because the poisoned ways' session words
+       rule out its key, reject-new, its log entry names the lowest bank left,
        and the test clears the ways its mask names until both are gone.
        After a global recovery the target is forwarded. Every logged read
        adds one to ``CNT_ECC_DOUBLE`` and ``CNT_FAULTS`` and none to

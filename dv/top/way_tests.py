@@ -513,7 +513,10 @@ async def key_log_way_clear(dut):
         tb.log.info("target order c0 %d gave %s; log entries %s, expected entry 0x%05x",
                     c0, msg.reason_name(result) if isinstance(result, int) else result,
                     [(entry[4], entry[5]) for entry in keyed], expected)
-        checks.expect(result == msg.TABLE_ERROR, f"target order with poisoned ways in its buckets gave {result}")
+        # The global scope is still in reject-new, and a poisoned way whose readable session word rules out the
+        # key may leave the order to that reason
+        checks.expect(result in (msg.TABLE_ERROR, msg.REJECT_NEW),
+                      f"target order with poisoned ways in its buckets gave {result}")
         if own is None:
             checks.expect(False, f"no order-key log entry from the target order with c0 {c0}")
             break
