@@ -15,7 +15,7 @@ from harness import (
     standard_config,
 )
 from model import messages as msg
-from model.ptr_model import PtrModel
+from model.ptr_model import PtrModel, key_log_entry
 from model.scoreboard import APB_EVENT, Scoreboard
 from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 from dv.common.ram_backdoor import ram_backdoor
@@ -1692,10 +1692,12 @@ async def read_poisoned(tb, checks, backdoor, client, plan, place, session, mess
     checks.expect(set_at is not None, "global reject-new not set after the key error")
     entries = await read_log(tb)
     by_cancel = [entry for entry in entries
-                 if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == place.index
+                 if entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1)
+                 and entry[4] == key_log_entry([(place.index, place.way)])
                  and frame.first - 4 <= entry[5] <= frame.first + 44]
     found = [entry[:5] for entry in entries]
-    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 global 1 entry {place.index} "
+    checks.expect(by_cancel, f"log entries {found}, expected cause 0x02 table 11 global 1 entry "
+                  f"0x{key_log_entry([(place.index, place.way)]):x} "
                   "from the cancel")
     return entries, by_cancel
 

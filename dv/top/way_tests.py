@@ -350,9 +350,10 @@ async def key_double_neighbours(dut):
                   f"global reject-new first read set in cycle {set_at}, c12 was {c0 + 12}")
     entries = await read_log(tb)
     found = [entry[:5] for entry in entries]
-    checks.expect((CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1, 0, full.index) in found,
-                  f"log entries {found}, expected cause 0x02 table 11 global 1 entry {full.index}")
-    checks.expect(all(entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == full.index
+    logged = key_log_entry([(full.index, way)])
+    checks.expect((CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1, 0, logged) in found,
+                  f"log entries {found}, expected cause 0x02 table 11 global 1 entry 0x{logged:x}")
+    checks.expect(all(entry[:3] == (CAUSE_UNCORRECTABLE, msg.TBL_ORDER_KEY, 1) and entry[4] == logged
                       for entry in entries), f"log entries {found} name another table or entry")
 
     # Check that the middle way was emptied and no other way changed
@@ -455,7 +456,7 @@ async def key_log_way_clear(dut):
     for extra in keyed:
         if extra is not by_cancel:
             checks.expect(extra[4] == expected, f"later log entry field 0x{extra[4]:x}, expected 0x{expected:x}")
-            plan.fault("order key found by the scrubber", None, extra[5] - 24, extra[5] + 16)
+            plan.fault("order key found by the scrubber", None, extra[5] - 4, extra[5] + 16)
             plan.count(extra[5], "CNT_ECC_DOUBLE")
 
     # Fill and cancel the other three orders of the bucket
@@ -523,7 +524,7 @@ async def key_log_way_clear(dut):
         checks.expect(own[4] == expected, f"log entry field 0x{own[4]:x}, expected 0x{expected:x}")
         for entry in keyed:
             logged.append(entry)
-            plan.fault("order key read", None, entry[5] - 24, entry[5] + 16)
+            plan.fault("order key read", None, entry[5] - 4, entry[5] + 16)
             plan.count(entry[5], "CNT_ECC_DOUBLE")
         index = own[4] & 0xFFFF
         mask = own[4] >> 16 & 0xF
@@ -537,7 +538,7 @@ async def key_log_way_clear(dut):
     entries = await read_log(tb)
     for entry in entries:
         logged.append(entry)
-        plan.fault("order key read", None, entry[5] - 24, entry[5] + 16)
+        plan.fault("order key read", None, entry[5] - 4, entry[5] + 16)
         plan.count(entry[5], "CNT_ECC_DOUBLE")
 
     # Recover the global scope and place the target
