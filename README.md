@@ -401,21 +401,6 @@ because those stripes meet other M6 stripes.
   Only a fill has been tested this way. An ack, cancel-ack or exchange
   reject takes the same path in `ptr_fb`, which drops the frame before its
   type matters.
-- A single-bit error in an order-key way is counted twice in
-  `CNT_ECC_SINGLE` when two table ops read its bucket within about 10
-  cycles of each other. The later op should see the earlier op's write-back
-  as it sees every other earlier change, and the counter should rise once
-  for the one corrected word. Both ops use the corrected word and the word
-  reads back corrected, so only the counter is wrong. `key_single_count_once`
-  is marked as an expected failure for this: a duplicate new order and a
-  partial fill on one bucket, matched 2 cycles after and 2 cycles before
-  the order's `c12`, add 2 for each error. The position table counts the
-  same pattern once for a word of the way that the first op rewrites, and
-  by design counts a key word of another way again for every op that reads
-  it before the scrubber rewrites it (`position_single_neighbours`).
-- The error log gives the bank and bucket of an order-key error but not its
-  way, so the host must know which way to clear, and clearing a good way
-  deletes its order.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - The age queue keeps each request's data slot in a second RAM column, so
@@ -426,3 +411,10 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
+- `key_scrub_neighbours` is marked as an expected failure. A new order
+  whose key is not in the bucket, placed 14 cycles before the walker
+  rewrites a corrected word in another way of that bucket, adds 2 to
+  `CNT_ECC_SINGLE`. The counting rule of the order-key table gives 1, from
+  the walker alone. Placements and deletes from 12 cycles before the
+  rewrite to 2 cycles after it add 1, and the word is rewritten in every
+  round.
