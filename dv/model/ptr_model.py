@@ -1174,7 +1174,7 @@ class PtrModel:
         return scope == 0 or (scope != MC_GLOBAL and index >= self.num_sessions)
 
     def start_mass_cancel(self, value, cycle):
-        """Request a scope; every requested scope is served by the same walker passes."""
+        """Make a scope pending, to be served with every other pending scope by the same walker passes."""
         scope = value & 0x3
         index = value >> 16 & 0xFFFF
         if self.mass_cancel_malformed(value):

@@ -192,7 +192,8 @@ async def key_single_neighbours(dut):
         result = (await wait_outcomes(tb, [reader], since))[0]
         await tb.drain()
 
-        # Wait for the walker's rewrite; a delete round's duplicate holds the key of the error's way
+        # Wait for the walker's rewrite, which counts the word too. A delete round's duplicate also counts it,
+        # because it holds the key of the error's way
         fixed = await scrub_fix(tb, backdoor, planted, 1 << 17)
         await tb.cycles(40)
         holder_reads = int(kind == "delete")
