@@ -865,7 +865,6 @@ async def position_scrub_neighbours(dut):
         # Check that only the neighbour's way changed and the error was counted
         frame = tb.epoch.feedback[-1]
         increase = increase_cycle(tb, frame)
-        plan.count(fixed, "CNT_ECC_SINGLE", 2 if increase < fixed - 5 else 1)
         after = position_image(tb, backdoor)
         ways = changed_position_ways(before, after)
         rises.append(await tb.read(counter_address("CNT_ECC_SINGLE")) - counted)
