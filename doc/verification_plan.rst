@@ -145,6 +145,14 @@ buckets is taken, a way with a planted uncorrectable error included. When a
 test has found a key's way through the backdoor, the model compares it with
 its own placement as the order enters.
 
+The model keeps every pending mass-cancel scope with the cycle of its latest
+``MC_CMD``, and a generated cancel must name an order that one of them
+covers. The model cannot see the walker's passes, so it forgets a scope only
+when a read of ``MC_STATUS``, ``STATUS`` or a pending word shows it done, and
+it checks then that the scope has no open order left. A test that lets a
+request expire tells the model the cycle of the logged fault, and the order
+stops counting as open from then on.
+
 Where the specification allows either outcome, the model computes every
 outcome that the allowed orderings give, accepts the one the design chose,
 and logs that it did. This happens for these cases:
