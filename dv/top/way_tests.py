@@ -918,12 +918,14 @@ async def key_scrub_neighbours(dut):
     # Place the target into the middle way, or delete it, around the scrubber's rewrite of way 2
     target_book = None
     rises = []
+    last_fix = visit
     for number, offset in enumerate(range(-14, 4, 2)):
         kind = "place" if number % 2 == 0 else "delete"
         if kind == "delete":
             client.send(client.cancel(*target))
             await tb.drain()
-        visit = next_visit(tb, visit, period)
+        # Predict from the last rewrite seen, because every table op delays the walker by a read cycle
+        visit = next_visit(tb, last_fix, period)
         counted = await tb.read(counter_address("CNT_ECC_SINGLE"))
         before = key_image(tb, backdoor)
         since = tb.cycle
@@ -938,6 +940,7 @@ async def key_scrub_neighbours(dut):
         planted = await plant(tb, backdoor, "way 2 client order ID word", *cell, [tb.rng.randrange(CODE_BITS)])
         fixed = await scrub_fix(tb, backdoor, planted, 200)
         plan.count(fixed, "CNT_ECC_SINGLE")
+        last_fix = fixed
         await sending
         if kind == "place":
             result = (await wait_outcomes(tb, [reader], since))[0]
