@@ -53,7 +53,7 @@ CASES = [
     ("way_tests", "position_double_neighbours", "min", None, False),
     ("way_tests", "position_scrub_neighbours", "min", None, False),
     ("way_tests", "key_scrub_neighbours", "min",
-     "a new order placed 14 cycles before the walker rewrites a corrected key word of another way counts it twice",
+     "a new order placed 16 cycles before the walker rewrites a corrected key word of another way counts it twice",
      False),
     ("entry_tests", "exposure_single_neighbours", "min", None, False),
     ("entry_tests", "exposure_double_scrub", "min", None, False),
