@@ -422,23 +422,6 @@ because those stripes meet other M6 stripes.
   Only a fill has been tested this way. An ack, cancel-ack or exchange
   reject takes the same path in `ptr_fb`, which drops the frame before its
   type matters.
-- Five top-level tests of the order-key table still check the rules from
-  before the order-key records lost their words. `key_single_count_once`
-  is marked as an expected failure, and the other four fail on this
-  revision, so `make coverage` fails until their expectations follow the
-  specification. Under the specification's rules
-  (a count at each read whose set holds the word, write-back only by the
-  walker, an invalidate or a clear way, and the way mask in bits 19:16 of a
-  table 11 log entry) they must expect:
-
-  | Test | What the rules give |
-  |---|---|
-  | `key_single_count_once[min]` (expected failure) | Neither the duplicate of way 0 nor the fill of way 3 counts the error in way 2. The walker's next read of the bucket index counts it once and rewrites it, so the rise is exactly 1 after that visit and 0 before, and the word stays as planted until then |
-  | `key_single_neighbours[min]` | A placement round adds 0 and a delete round 1 (the duplicate reads the error's way), and the walker adds 1 when it rewrites the word. Errors of later rounds stay in the bucket until the walker visits, so one walker read can count several, and a second error planted in the same word before that visit is uncorrectable. The words read back corrected only after the walker's visit |
-  | `key_scrub_neighbours[min]` | Each round adds exactly 1, from the walker. The walker rewrites a word in the cycle after its read, and `CNT_ECC_SINGLE` rises about five cycles later, so a counter read three cycles after the rewrite seen by backdoor misses the count |
-  | `key_double_neighbours[min]` | The log entry is the bucket's index with the bit of the poisoned way set (262,324 for way 2 of bucket index 180) |
-  | `clear_way_under_traffic[min]` | The log entries of the two cancels carry the way mask (65,656 and 65,918 for bucket indices 120 and 382), so they are no longer taken for the walker's, and the fault count falls by those two |
-
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
 - The age queue keeps each request's data slot in a second RAM column, so
@@ -449,3 +432,11 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
+- `key_scrub_neighbours` is marked as an expected failure. In its first
+  round a new order whose key is not in the bucket has its table op 16
+  cycles before the walker rewrites a corrected word in another way of that
+  bucket (bank 0 bucket 180, cycles 14,454 and 14,470), and
+  `CNT_ECC_SINGLE` rises by 2. The counting rule of the order-key table
+  gives 1, from the walker alone. In the other eight rounds, placements and
+  deletes whose table op falls from 16 cycles before the rewrite to 2 cycles
+  after it, the counter rises by 1.
