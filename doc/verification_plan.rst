@@ -763,11 +763,12 @@ way.
    * - ``key_scrub_neighbours[min]``
      - After the scrubber's period is measured on a single-bit error in one
        way of the bucket, the key of ``key_single_neighbours`` is placed and
-       deleted with its table op from 14 cycles before to 2 cycles after
-       the scrubber's rewrite of that way, with the error planted 40 cycles
-       ahead. The checks are those of ``key_single_neighbours``, and no
-       table op holds the key of the error's way, so each error must add
-       exactly one
+       deleted with its table op aimed from 14 cycles before to 2 cycles
+       after the scrubber's rewrite of that way, each rewrite predicted from
+       the last one seen, with the error planted 40 cycles ahead. The checks
+       are those of ``key_single_neighbours``, and no table op holds the key
+       of the error's way, so each error must add exactly one. Marked as an
+       expected failure (see Known issues in the README)
    * - ``position_single_neighbours[min]``
      - Resting buys on 200 positions find two accounts' positions in one set.
        Six single-bit errors are planted in the key, executed net, open buy
