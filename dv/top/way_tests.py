@@ -915,6 +915,10 @@ async def key_scrub_neighbours(dut):
     cell = key_cell(bank, bucket, column)
     visit, period = await scrub_visits(tb, backdoor, plan, "way 2 client order ID word", *cell)
 
+    # Settle before the first round reads the counter. The count of a rewrite reaches CNT_ECC_SINGLE some
+    # cycles after the backdoor shows the rewrite.
+    await tb.drain()
+
     # Place the target into the middle way, or delete it, around the scrubber's rewrite of way 2
     target_book = None
     rises = []

@@ -432,11 +432,3 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
-- `key_scrub_neighbours` is marked as an expected failure. In its first
-  round a new order whose key is not in the bucket has its table op 16
-  cycles before the walker rewrites a corrected word in another way of that
-  bucket (bank 0 bucket 180, cycles 14,454 and 14,470), and
-  `CNT_ECC_SINGLE` rises by 2. The counting rule of the order-key table
-  gives 1, from the walker alone. In the other eight rounds, placements and
-  deletes whose table op falls from 16 cycles before the rewrite to 2 cycles
-  after it, the counter rises by 1.
