@@ -272,6 +272,7 @@ because those stripes meet other M6 stripes.
 `make grid` checks the flow's `2_floorplan.odb` of each unit and writes
 `grid.log` beside it. A failed check makes the target fail.
 
+## Known issues
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC) is met by
