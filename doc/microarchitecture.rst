@@ -528,6 +528,11 @@ reported or written back by the younger op. Every other way keeps what the
 op's own read found. With no hit, the op allocates the first free way of
 the less loaded bank, bank 0 on a tie.
 
+The merge is built for both outcomes of the order commit of the op at X2,
+and ``commit_accept`` picks one just ahead of the registers, because the
+accept arrives too late in the cycle to pass through the merge and a late
+select keeps every result and ECC event in its own cycle.
+
 At X2 the op names its chosen way, which is the hit, the allocated way or
 the scrub way. It writes that way when it applies, or when its own read of
 that way corrected a word or found an uncorrectable data word, and then

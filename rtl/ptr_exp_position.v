@@ -296,54 +296,54 @@ module ptr_exp_position #(
 
   wire [ALL_WAYS-1:0] x2_bank_ways;
   wire [ALL_WAYS-1:0] write_bank_ways;
-  wire [ALL_WAYS-1:0] forward_new;
-  wire [ALL_WAYS-1:0] forward_new_mark;
-  wire [ALL_WAYS-1:0] forward_written;
-  wire [ALL_WAYS-1:0] forward_written_mark;
-  wire [ALL_WAYS-1:0] forwarded;
-  wire [ALL_WAYS-1:0] forward_marked;
-  wire [ALL_WAYS-1:0] from_sram;
-  wire new_match;
-  wire new_occupied;
   wire held_match;
   wire held_occupied;
-  wire [ALL_WAYS-1:0] way_hit;
-  wire [ALL_WAYS-1:0] way_occupied;
-  wire [ALL_WAYS-1:0] way_unknown;
-  wire [ALL_WAYS-1:0] hit_first;
-  wire [ALL_WAYS-1:0] unknown_first;
-  wire [2:0] load_low;
-  wire [2:0] load_high;
-  wire [WAYS-1:0] free_low;
-  wire [WAYS-1:0] free_high;
-  wire [ALL_WAYS-1:0] alloc_way;
-  wire lookup_found;
-  wire lookup_full;
-  wire lookup_blocked;
-  wire lookup_room;
   wire merged_host_write;
-  wire take_unknown;
-  wire [ALL_WAYS-1:0] target_way;
-  wire data_used;
   wire select_bad;
   wire select_owned;
-  wire [FIELDS_W-1:0] lookup_target;
-  wire lookup_target_poison;
-  wire lookup_dirty;
   wire merged_reserve;
   wire merged_negative;
   wire [ACC_W-1:0] merged_delta;
 
-  wire data_report;
-  wire [ALL_WAYS-1:0] bad_ways;
-  wire [ALL_WAYS-1:0] bad_first;
-  wire [ALL_WAYS-1:0] single_ways;
-  wire [ALL_WAYS-1:0] single_first;
+  // Merge results for both outcomes of the commit at X2
+  wire [2*ALL_WAYS-1:0] outcome_forward_marked;
+  wire [2*ALL_WAYS-1:0] outcome_from_sram;
+  wire [2*ALL_WAYS-1:0] outcome_way_hit;
+  wire [2*ALL_WAYS-1:0] outcome_way_occupied;
+  wire [2*ALL_WAYS-1:0] outcome_way_unknown;
+  wire [2*ALL_WAYS-1:0] outcome_target_way;
+  wire [2*ALL_WAYS-1:0] outcome_mark_way;
+  wire [1:0] outcome_data_used;
+  wire [1:0] outcome_found;
+  wire [1:0] outcome_full;
+  wire [1:0] outcome_blocked;
+  wire [1:0] outcome_room;
+  wire [1:0] outcome_dirty;
+  wire [2*FIELDS_W-1:0] outcome_target;
+  wire [1:0] outcome_target_poison;
+  wire [2*`PTR_FAULT_W-1:0] outcome_ecc;
+
+  // Merge results of the outcome taken
+  // Only the bound checker reads the merged way states, so they are kept as
+  // named nets and left out of lint's unused check.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ALL_WAYS-1:0] forward_marked;
+  wire [ALL_WAYS-1:0] from_sram;
+  wire [ALL_WAYS-1:0] way_hit;
+  wire [ALL_WAYS-1:0] way_occupied;
+  wire [ALL_WAYS-1:0] way_unknown;
+  wire data_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ALL_WAYS-1:0] target_way;
   wire [ALL_WAYS-1:0] mark_way;
-  wire data_single_used;
-  wire data_single_counted;
-  wire [3:0] single_keys;
-  wire [3:0] single_data;
+  wire lookup_found;
+  wire lookup_full;
+  wire lookup_blocked;
+  wire lookup_room;
+  wire lookup_dirty;
+  wire [FIELDS_W-1:0] lookup_target;
+  wire lookup_target_poison;
+  wire [`PTR_FAULT_W-1:0] ecc_event;
 
   wire x_host_write;
   wire x_host_restore;
@@ -359,17 +359,23 @@ module ptr_exp_position #(
   wire restore_ok;
   wire tracked;
 
+  wire commit_taken;
   wire slot_ok;
+  wire apply_fixed;
+  wire apply_order;
   wire apply;
   wire write_target;
   wire new_poison;
   wire new_keep;
+  wire [WAY_W-1:0] applied_way;
+  wire [WAY_W-1:0] read_way;
   wire [WAY_W-1:0] new_way;
 
   genvar bank;
   genvar way;
   genvar word;
   genvar hash_bit;
+  genvar outcome;
 
   // Hash the key into one set per bank
   assign mix_input = {issue_account, issue_instrument[INSTR_W-1:SET_W]};
@@ -566,98 +572,253 @@ module ptr_exp_position #(
     end
   endgenerate
 
+  // Split the merge on the order commit at X2
+  // The accept of the op at X2 arrives late in the cycle, so the merge of
+  // the op two cycles younger is built for both outcomes of that commit, and
+  // the accept picks one just ahead of the registers.
+  assign commit_taken = commit_valid && commit_accept;
+  assign slot_ok = x_room_reg;
+  assign apply_fixed = (slot_ok && (x_increase_reg || x_host_write)) ||
+      (x_found_reg && (x_release_reg || (x_host_restore && n_restore_ok_reg)));
+  assign apply_order = slot_ok && x_reserve_reg;
+
+  // Form the way the op at X2 writes, applied or as read
+  // A way is kept while it holds a quantity, is poisoned or is tracked.
+  assign new_poison = x_target_poison_reg && !x_replace;
+  assign new_keep = (|n_fields_reg) || new_poison || (n_tracked_reg && !x_host_restore);
+  assign applied_way = {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)};
+  assign read_way = {x_target_poison_reg, x_target_reg, x_key_reg};
+
   // Find the ways that the two ops ahead write or mark after the read
   // The op at X2 writes after this op's read, and the op four cycles older
   // has just written. Its record is still held in the write-back register.
   assign x2_bank_ways = {{WAYS{forward_x2_reg[1]}}, {WAYS{forward_x2_reg[0]}}};
   assign write_bank_ways = {{WAYS{forward_write_reg[1]}}, {WAYS{forward_write_reg[0]}}};
-  assign forward_new = x2_bank_ways & x_target_way_reg & {ALL_WAYS{write_target}};
-  assign forward_new_mark = x2_bank_ways & x_mark_reg & ~forward_new;
-  assign forward_written = write_bank_ways & w_apply_reg & ~(forward_new | forward_new_mark);
-  assign forward_written_mark = write_bank_ways & w_mark_reg & ~(forward_new | forward_new_mark);
-  assign forwarded = forward_new | forward_written;
-  assign forward_marked = forward_new_mark | forward_written_mark;
-  assign from_sram = ~(forwarded | forward_marked);
 
-  // Match the forwarded ways
-  assign new_match = new_way[KEY_VALID_BIT] && !new_way[KEY_UNKNOWN_BIT] &&
-      (new_way[KEY_MATCH_W-1:0] == lookup_key);
-  assign new_occupied = new_way[KEY_VALID_BIT] || new_way[POISON_BIT];
+  // Match the way held from the last write
   assign held_match = w_new_reg[KEY_VALID_BIT] && !w_new_reg[KEY_UNKNOWN_BIT] &&
       (w_new_reg[KEY_MATCH_W-1:0] == lookup_key);
   assign held_occupied = w_new_reg[KEY_VALID_BIT] || w_new_reg[POISON_BIT];
 
-  // Merge the match, occupancy and unknown key of every way
-  // A marked way may hold any key, so it never hits and stays occupied.
+  // Classify the key of the data way
+  assign select_bad = |(data_select & key_bad);
+  assign select_owned = data_key[KEY_VALID_BIT] && !(|(data_select & key_unknown));
+  assign merged_host_write = re_host_reg && (re_host_op_reg == `PTR_HOP_WRITE);
+
   generate
-    for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
-      assign way_hit[way] = re_keyed_reg && (forward_new[way] ? new_match :
-          (forward_written[way] ? held_match : (!forward_marked[way] && key_match[way])));
-      assign way_occupied[way] = forward_new[way] ? new_occupied :
-          (forward_written[way] ? held_occupied : (forward_marked[way] || key_occupied[way]));
-      assign way_unknown[way] = forward_new[way] ? new_way[KEY_UNKNOWN_BIT] :
-          (forward_written[way] ? w_new_reg[KEY_UNKNOWN_BIT] : (forward_marked[way] || key_unknown[way]));
+    for (outcome = 0; outcome < 2; outcome = outcome + 1) begin : g_outcome
+      wire outcome_apply;
+      wire outcome_write;
+      wire [WAY_W-1:0] outcome_way;
+      wire [ALL_WAYS-1:0] forward_new;
+      wire [ALL_WAYS-1:0] forward_new_mark;
+      wire [ALL_WAYS-1:0] forward_written;
+      wire [ALL_WAYS-1:0] forward_written_mark;
+      wire [ALL_WAYS-1:0] marked;
+      wire [ALL_WAYS-1:0] unchanged;
+      wire new_match;
+      wire new_occupied;
+      wire [ALL_WAYS-1:0] hit;
+      wire [ALL_WAYS-1:0] occupied;
+      wire [ALL_WAYS-1:0] unknown;
+      wire [ALL_WAYS-1:0] hit_first;
+      wire [ALL_WAYS-1:0] unknown_first;
+      wire [2:0] load_low;
+      wire [2:0] load_high;
+      wire [WAYS-1:0] free_low;
+      wire [WAYS-1:0] free_high;
+      wire [ALL_WAYS-1:0] alloc_way;
+      wire found;
+      wire full;
+      wire blocked;
+      wire take_unknown;
+      wire [ALL_WAYS-1:0] target;
+      wire used;
+      wire report_data;
+      wire [ALL_WAYS-1:0] bad;
+      wire [ALL_WAYS-1:0] bad_first;
+      wire [ALL_WAYS-1:0] single;
+      wire [ALL_WAYS-1:0] single_first;
+      wire single_used;
+      wire single_counted;
+      wire [3:0] single_keys;
+      wire [3:0] single_data;
+
+      // Form the record of the op at X2 for this outcome
+      if (outcome == 0) begin : g_refused
+        assign outcome_apply = apply_fixed;
+      end else begin : g_taken
+        assign outcome_apply = apply_fixed || apply_order;
+      end
+
+      assign outcome_write = outcome_apply || x_dirty_reg;
+      assign outcome_way = outcome_apply ? applied_way : read_way;
+
+      // Sort the ways by their source
+      assign forward_new = x2_bank_ways & x_target_way_reg & {ALL_WAYS{outcome_write}};
+      assign forward_new_mark = x2_bank_ways & x_mark_reg & ~forward_new;
+      assign forward_written = write_bank_ways & w_apply_reg & ~(forward_new | forward_new_mark);
+      assign forward_written_mark = write_bank_ways & w_mark_reg & ~(forward_new | forward_new_mark);
+      assign marked = forward_new_mark | forward_written_mark;
+      assign unchanged = ~(forward_new | forward_written | marked);
+
+      // Match the forwarded way of the op at X2
+      assign new_match = outcome_way[KEY_VALID_BIT] && !outcome_way[KEY_UNKNOWN_BIT] &&
+          (outcome_way[KEY_MATCH_W-1:0] == lookup_key);
+      assign new_occupied = outcome_way[KEY_VALID_BIT] || outcome_way[POISON_BIT];
+
+      // Merge the match, occupancy and unknown key of every way
+      // A marked way may hold any key, so it never hits and stays occupied.
+      for (way = 0; way < ALL_WAYS; way = way + 1) begin : g_merge
+        assign hit[way] = re_keyed_reg && (forward_new[way] ? new_match :
+            (forward_written[way] ? held_match : (!marked[way] && key_match[way])));
+        assign occupied[way] = forward_new[way] ? new_occupied :
+            (forward_written[way] ? held_occupied : (marked[way] || key_occupied[way]));
+        assign unknown[way] = forward_new[way] ? outcome_way[KEY_UNKNOWN_BIT] :
+            (forward_written[way] ? w_new_reg[KEY_UNKNOWN_BIT] : (marked[way] || key_unknown[way]));
+      end
+
+      // Choose the less loaded set for a new key, bank 0 on a tie
+      assign hit_first = hit & (~hit + 1'b1);
+      assign unknown_first = unknown & (~unknown + 1'b1);
+      assign load_low = {2'b00, occupied[0]} + {2'b00, occupied[1]} + {2'b00, occupied[2]} +
+          {2'b00, occupied[3]};
+      assign load_high = {2'b00, occupied[4]} + {2'b00, occupied[5]} + {2'b00, occupied[6]} +
+          {2'b00, occupied[7]};
+      assign free_low = ~occupied[WAYS-1:0] & (occupied[WAYS-1:0] + 1'b1);
+      assign free_high = ~occupied[ALL_WAYS-1:WAYS] & (occupied[ALL_WAYS-1:WAYS] + 1'b1);
+      assign alloc_way = (load_high < load_low) ? {free_high, {WAYS{1'b0}}} : {{WAYS{1'b0}}, free_low};
+      assign found = |hit;
+      assign full = &occupied;
+
+      // Fail closed beside an unknown key
+      // A key not found may be in a way whose key can't be read, so nothing
+      // is allocated. A host write takes that way instead, to clear the
+      // marker.
+      assign blocked = !found && (|unknown);
+      assign take_unknown = merged_host_write && blocked;
+      assign target = !re_keyed_reg ? data_select : (found ? hit_first : (take_unknown ? unknown_first : alloc_way));
+
+      // Select the fields of the target way, zero for a new key
+      // A key found in a way that no op ahead writes was found by the read,
+      // so the data way read is the hit way.
+      assign used = |(data_select & target & unchanged);
+      assign outcome_target[outcome*FIELDS_W+:FIELDS_W] = (|(target & forward_new)) ? outcome_way[KEY_W+:FIELDS_W] :
+          ((|(target & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] :
+          (used ? data_fields : {FIELDS_W{1'b0}}));
+      assign outcome_target_poison[outcome] = (|(target & forward_new)) ? outcome_way[POISON_BIT] :
+          ((|(target & forward_written)) ? w_new_reg[POISON_BIT] :
+          (used && (data_marked || select_bad || (select_owned && (|data_double)))));
+      assign outcome_dirty[outcome] = used && !select_bad &&
+          ((|(data_select & key_single)) || (|data_single) || (|data_double));
+
+      // Report one uncorrectable word per op, the data way first
+      // Only a reported key word is marked. Any other bad key word keeps
+      // failing ops closed until a later op or scrub reports it.
+      assign report_data = used && !select_bad && (|data_double);
+      assign bad = key_bad & unchanged & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
+      assign bad_first = bad & (~bad + 1'b1);
+
+      // Count the corrected words the op uses
+      assign single = key_single & unchanged & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
+      assign single_first = single & (~single + 1'b1);
+      assign single_used = used && !select_bad;
+      assign single_counted = single_used && (|data_single);
+      assign single_keys = count_ways(single);
+      assign single_data = single_used ? count_ways({2'b00, data_single}) : 4'd0;
+
+      // Name the reported entry
+      // A way that names no owner (free, marked or with an unreadable key)
+      // is named by its place instead: bank, set and way, in the same number
+      // of bits as an instrument.
+      reg [ALL_WAYS-1:0] report_way;
+      reg report_global;
+      reg report_owned;
+      reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
+      reg [`PTR_FAULT_W-1:0] report_event;
+      integer report_index;
+
+      always @(*) begin
+        if (report_data) begin
+          report_way   = data_select;
+          report_owned = select_owned;
+        end else if (|bad) begin
+          report_way   = bad_first;
+          report_owned = 1'b0;
+        end else if (single_counted || (|(single & data_select))) begin
+          report_way   = data_select;
+          report_owned = select_owned;
+        end else begin
+          report_way   = single_first;
+          report_owned = 1'b0;
+        end
+        report_global = (report_data || (|bad)) && !report_owned;
+        report_entry = {
+          {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, data_key[`PTR_ACCOUNT_W+:INSTR_W]
+        };
+        for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
+          if (report_way[report_index] && !report_owned) begin
+            report_entry = {
+              {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
+              report_index[2],
+              re_set_reg[report_index[2]*SET_W+:SET_W],
+              report_index[1:0]
+            };
+          end
+        end
+
+        report_event = {`PTR_FAULT_W{1'b0}};
+        if (s2_valid_reg && (report_data || (|bad) || (|single) || single_counted)) begin
+          report_event[`PTR_FAULT_VALID]   = 1'b1;
+          report_event[`PTR_FAULT_GLOBAL]  = report_global;
+          report_event[`PTR_FAULT_WORDS]   = {{(`PTR_FAULT_WORDS_W - 4) {1'b0}}, single_keys + single_data};
+          report_event[`PTR_FAULT_CAUSE]   = (report_data || (|bad)) ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
+          report_event[`PTR_FAULT_TABLE]   = `PTR_TBL_POSITION;
+          report_event[`PTR_FAULT_ACCOUNT] = report_owned ? data_key[`PTR_ACCOUNT_W-1:0] : {`PTR_ACCOUNT_W{1'b0}};
+          report_event[`PTR_FAULT_ENTRY]   = report_entry;
+        end
+      end
+
+      // Pack the results of this outcome
+      assign outcome_forward_marked[outcome*ALL_WAYS+:ALL_WAYS] = marked;
+      assign outcome_from_sram[outcome*ALL_WAYS+:ALL_WAYS] = unchanged;
+      assign outcome_way_hit[outcome*ALL_WAYS+:ALL_WAYS] = hit;
+      assign outcome_way_occupied[outcome*ALL_WAYS+:ALL_WAYS] = occupied;
+      assign outcome_way_unknown[outcome*ALL_WAYS+:ALL_WAYS] = unknown;
+      assign outcome_target_way[outcome*ALL_WAYS+:ALL_WAYS] = target;
+      assign outcome_mark_way[outcome*ALL_WAYS+:ALL_WAYS] = report_data ? {ALL_WAYS{1'b0}} : bad_first;
+      assign outcome_data_used[outcome] = used;
+      assign outcome_found[outcome] = found;
+      assign outcome_full[outcome] = full;
+      assign outcome_blocked[outcome] = blocked;
+      assign outcome_room[outcome] = found || take_unknown || (!full && !blocked);
+      assign outcome_ecc[outcome*`PTR_FAULT_W+:`PTR_FAULT_W] = report_event;
     end
   endgenerate
 
-  // Choose the less loaded set for a new key, bank 0 on a tie
-  assign hit_first = way_hit & (~way_hit + 1'b1);
-  assign unknown_first = way_unknown & (~way_unknown + 1'b1);
-  assign load_low = {2'b00, way_occupied[0]} + {2'b00, way_occupied[1]} + {2'b00, way_occupied[2]} +
-      {2'b00, way_occupied[3]};
-  assign load_high = {2'b00, way_occupied[4]} + {2'b00, way_occupied[5]} + {2'b00, way_occupied[6]} +
-      {2'b00, way_occupied[7]};
-  assign free_low = ~way_occupied[WAYS-1:0] & (way_occupied[WAYS-1:0] + 1'b1);
-  assign free_high = ~way_occupied[ALL_WAYS-1:WAYS] & (way_occupied[ALL_WAYS-1:WAYS] + 1'b1);
-  assign alloc_way = (load_high < load_low) ? {free_high, {WAYS{1'b0}}} : {{WAYS{1'b0}}, free_low};
-  assign lookup_found = |way_hit;
-  assign lookup_full = &way_occupied;
-
-  // Fail closed beside an unknown key
-  // A key not found may be in a way whose key can't be read, so nothing is
-  // allocated. A host write takes that way instead, to clear the marker.
-  assign merged_host_write = re_host_reg && (re_host_op_reg == `PTR_HOP_WRITE);
-  assign lookup_blocked = !lookup_found && (|way_unknown);
-  assign take_unknown = merged_host_write && lookup_blocked;
-  assign lookup_room = lookup_found || take_unknown || (!lookup_full && !lookup_blocked);
-  assign target_way = !re_keyed_reg ? data_select :
-      (lookup_found ? hit_first : (take_unknown ? unknown_first : alloc_way));
-
-  // Select the fields of the target way, zero for a new key
-  // A key found in a way that no op ahead writes was found by the read, so
-  // the data way read is the hit way.
-  assign data_used = |(data_select & target_way & from_sram);
-  assign select_bad = |(data_select & key_bad);
-  assign select_owned = data_key[KEY_VALID_BIT] && !(|(data_select & key_unknown));
-  assign lookup_target = (|(target_way & forward_new)) ? new_way[KEY_W+:FIELDS_W] :
-      ((|(target_way & forward_written)) ? w_new_reg[KEY_W+:FIELDS_W] :
-      (data_used ? data_fields : {FIELDS_W{1'b0}}));
-  assign lookup_target_poison = (|(target_way & forward_new)) ? new_way[POISON_BIT] :
-      ((|(target_way & forward_written)) ? w_new_reg[POISON_BIT] :
-      (data_used && (data_marked || select_bad || (select_owned && (|data_double)))));
-  assign lookup_dirty = data_used && !select_bad &&
-      ((|(data_select & key_single)) || (|data_single) || (|data_double));
+  // Pick the outcome of the commit at X2
+  assign forward_marked = commit_taken ? outcome_forward_marked[ALL_WAYS+:ALL_WAYS] :
+      outcome_forward_marked[0+:ALL_WAYS];
+  assign from_sram = commit_taken ? outcome_from_sram[ALL_WAYS+:ALL_WAYS] : outcome_from_sram[0+:ALL_WAYS];
+  assign way_hit = commit_taken ? outcome_way_hit[ALL_WAYS+:ALL_WAYS] : outcome_way_hit[0+:ALL_WAYS];
+  assign way_occupied = commit_taken ? outcome_way_occupied[ALL_WAYS+:ALL_WAYS] : outcome_way_occupied[0+:ALL_WAYS];
+  assign way_unknown = commit_taken ? outcome_way_unknown[ALL_WAYS+:ALL_WAYS] : outcome_way_unknown[0+:ALL_WAYS];
+  assign target_way = commit_taken ? outcome_target_way[ALL_WAYS+:ALL_WAYS] : outcome_target_way[0+:ALL_WAYS];
+  assign mark_way = commit_taken ? outcome_mark_way[ALL_WAYS+:ALL_WAYS] : outcome_mark_way[0+:ALL_WAYS];
+  assign data_used = commit_taken ? outcome_data_used[1] : outcome_data_used[0];
+  assign lookup_found = commit_taken ? outcome_found[1] : outcome_found[0];
+  assign lookup_full = commit_taken ? outcome_full[1] : outcome_full[0];
+  assign lookup_blocked = commit_taken ? outcome_blocked[1] : outcome_blocked[0];
+  assign lookup_room = commit_taken ? outcome_room[1] : outcome_room[0];
+  assign lookup_dirty = commit_taken ? outcome_dirty[1] : outcome_dirty[0];
+  assign lookup_target = commit_taken ? outcome_target[FIELDS_W+:FIELDS_W] : outcome_target[0+:FIELDS_W];
+  assign lookup_target_poison = commit_taken ? outcome_target_poison[1] : outcome_target_poison[0];
+  assign ecc_event = commit_taken ? outcome_ecc[`PTR_FAULT_W+:`PTR_FAULT_W] : outcome_ecc[0+:`PTR_FAULT_W];
 
   // Form the signed delta of the op
   assign merged_reserve = re_order_reg && ((re_kind_reg == `PTR_OPK_NEW) || (re_kind_reg == `PTR_OPK_REPLACE));
   assign merged_negative = re_release_reg || (re_increase_reg && re_side_reg);
   assign merged_delta = merged_negative ? -{3'b000, re_amount_reg} : {3'b000, re_amount_reg};
-
-  // Report one uncorrectable word per op, the data way first
-  // Only a reported key word is marked. Any other bad key word keeps
-  // failing ops closed until a later op or scrub reports it.
-  assign data_report = data_used && !select_bad && (|data_double);
-  assign bad_ways = key_bad & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
-  assign bad_first = bad_ways & (~bad_ways + 1'b1);
-  assign mark_way = data_report ? {ALL_WAYS{1'b0}} : bad_first;
-
-  // Count the corrected words the op uses
-  assign single_ways = key_single & from_sram & (re_keyed_reg ? {ALL_WAYS{1'b1}} : data_select);
-  assign single_first = single_ways & (~single_ways + 1'b1);
-  assign data_single_used = data_used && !select_bad;
-  assign data_single_counted = data_single_used && (|data_single);
-  assign single_keys = count_ways(single_ways);
-  assign single_data = data_single_used ? count_ways({2'b00, data_single}) : 4'd0;
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
@@ -685,64 +846,14 @@ module ptr_exp_position #(
     end
   end
 
-  // Name the reported entry
-  // A way that names no owner (free, marked or with an unreadable key) is
-  // named by its place instead: bank, set and way, in the same number of
-  // bits as an instrument.
-  reg [ALL_WAYS-1:0] report_way;
-  reg report_global;
-  reg report_owned;
-  reg [`PTR_FAULT_ENTRY_W-1:0] report_entry;
-  integer report_index;
-
-  always @(*) begin
-    if (data_report) begin
-      report_way = data_select;
-      report_owned = select_owned;
-    end else if (|bad_ways) begin
-      report_way = bad_first;
-      report_owned = 1'b0;
-    end else if (data_single_counted || (|(single_ways & data_select))) begin
-      report_way = data_select;
-      report_owned = select_owned;
-    end else begin
-      report_way = single_first;
-      report_owned = 1'b0;
-    end
-    report_global = (data_report || (|bad_ways)) && !report_owned;
-    report_entry = {
-      {(`PTR_FAULT_ENTRY_W - INSTR_W) {1'b0}}, data_key[`PTR_ACCOUNT_W+:INSTR_W]
-    };
-    for (report_index = 0; report_index < ALL_WAYS; report_index = report_index + 1) begin
-      if (report_way[report_index] && !report_owned) begin
-        report_entry = {
-          {(`PTR_FAULT_ENTRY_W - SET_W - 3) {1'b0}},
-          report_index[2],
-          re_set_reg[report_index[2]*SET_W+:SET_W],
-          report_index[1:0]
-        };
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
     end else begin
-      fault_ecc_reg <= {`PTR_FAULT_W{1'b0}};
-      if (s2_valid_reg && (data_report || (|bad_ways) || (|single_ways) || data_single_counted)) begin
-        fault_ecc_reg[`PTR_FAULT_VALID] <= 1'b1;
-        fault_ecc_reg[`PTR_FAULT_GLOBAL] <= report_global;
-        fault_ecc_reg[`PTR_FAULT_WORDS] <= {{(`PTR_FAULT_WORDS_W - 4) {1'b0}}, single_keys + single_data};
-        fault_ecc_reg[`PTR_FAULT_CAUSE] <= (data_report || (|bad_ways)) ? `PTR_CAUSE_ECC_DOUBLE :
-            `PTR_CAUSE_ECC_SINGLE;
-        fault_ecc_reg[`PTR_FAULT_TABLE] <= `PTR_TBL_POSITION;
-        fault_ecc_reg[`PTR_FAULT_ACCOUNT] <= report_owned ? data_key[`PTR_ACCOUNT_W-1:0] :
-            {`PTR_ACCOUNT_W{1'b0}};
-        fault_ecc_reg[`PTR_FAULT_ENTRY] <= report_entry;
-      end
+      fault_ecc_reg <= ecc_event;
     end
   end
+
   // Classify the op at X1
   assign x_host_write = x_host_reg && (x_host_op_reg == `PTR_HOP_WRITE);
   assign x_host_restore = x_host_reg && (x_host_op_reg == `PTR_HOP_RESTORE);
@@ -834,17 +945,11 @@ module ptr_exp_position #(
   end
 
   // Commit at X2
-  // A way is kept while it holds a quantity, is poisoned or is tracked. A
-  // way that the op does not change goes back as read when its read
+  // A way that the op does not change goes back as read when its read
   // corrected or poisoned it.
-  assign slot_ok = x_room_reg;
-  assign apply = (slot_ok && ((x_reserve_reg && commit_valid && commit_accept) || x_increase_reg || x_host_write)) ||
-      (x_found_reg && (x_release_reg || (x_host_restore && n_restore_ok_reg)));
+  assign apply = apply_fixed || (apply_order && commit_taken);
   assign write_target = apply || x_dirty_reg;
-  assign new_poison = x_target_poison_reg && !x_replace;
-  assign new_keep = (|n_fields_reg) || new_poison || (n_tracked_reg && !x_host_restore);
-  assign new_way = apply ? {new_poison, n_fields_reg, key_word(new_keep, x_account_reg, x_instrument_reg)} :
-      {x_target_poison_reg, x_target_reg, x_key_reg};
+  assign new_way = apply ? applied_way : read_way;
 
   // Hold the write-back way until the next op reaches X2
   // The merge of the op four cycles younger reads it in the cycle after the
