@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Count the cells of units synthesized alone
+# Count the cells of units synthesized alone and time them
 #
 # Usage: scripts/cells.sh BUILD_DIR UNIT...
 set -euo pipefail
@@ -50,6 +50,20 @@ for unit in "$@"; do
     tail -20 "$run/hier.log"
     exit 1
   fi
+
+  # Time the flattened netlist at the slow corner
+  value() {
+    (cd "$run" && "${flow[@]}" CORNER=WC "print-$1" 2>/dev/null | grep "^$1:" | sed "s/^$1: //")
+  }
+  libs=$(value LIB_FILES)
+  lefs="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)"
+  if ! (cd "$run" && TOP="$unit" LEFS="$lefs" LIBS="$libs" NETLIST="$results/base/1_2_yosys.v" \
+    SDC="$root/syn/constraint.sdc" openroad -threads "$cores" -no_splash -exit "$root/syn/timing.tcl" \
+    >timing.log 2>&1); then
+    echo "cells: timing of $unit failed, last lines of $run/timing.log:"
+    tail -20 "$run/timing.log"
+    exit 1
+  fi
   echo "cells: $unit finished ($(date +%H:%M))"
 done
 
@@ -58,4 +72,10 @@ for unit in "$@"; do
   run="$build/$unit"
   python3 "$root/syn/cells_report.py" table "$unit" \
     "$run/$reports/base/synth_stat.txt" "$run/$reports/hier/synth_stat.txt" "$run/submodules.txt"
+
+  # Give the worst setup slack after pre-placement buffering
+  slack=$(sed -n '/== worst slack per path group/,$p' "$run/timing.log" | awk '/^worst slack max/ { print $4; exit }')
+  tns=$(sed -n '/== worst slack per path group/,$p' "$run/timing.log" | awk '/^tns max/ { print $3; exit }')
+  [ -n "$slack" ] && [ -n "$tns" ] || { echo "cells: no slack in $run/timing.log"; exit 1; }
+  echo "$unit: worst setup slack at WC before placement $slack ps, TNS $tns ps"
 done

@@ -36,7 +36,7 @@ value() {
 }
 libs=$(value LIB_FILES)
 lefs="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)"
-LEFS="$lefs" LIBS="$libs" NETLIST="$netlist" SDC="$root/syn/constraint.sdc" \
+TOP=ptr_top LEFS="$lefs" LIBS="$libs" NETLIST="$netlist" SDC="$root/syn/constraint.sdc" \
   openroad -no_splash -exit "$root/syn/timing.tcl" >timing.log 2>&1 || { tail -20 timing.log; exit 1; }
 
 python3 "$root/syn/report.py" reports/asap7/ptr/base/synth_stat.txt timing.log

@@ -1,7 +1,7 @@
-# Post-synthesis timing of ptr_top at the slow corner
+# Post-synthesis timing at the slow corner
 #
-# Expects the environment: NETLIST, SDC, LEFS (technology, cells, macros) and
-# LIBS (Liberty files of the slow corner, macros included)
+# Expects the environment: NETLIST, SDC, LEFS (technology, cells, macros),
+# LIBS (Liberty files of the slow corner, macros included) and TOP
 
 foreach lef $::env(LEFS) {
   read_lef $lef
@@ -10,7 +10,7 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design ptr_top
+link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # Before placement the reset net is one unbuffered fan-out tree, so its
