@@ -104,7 +104,7 @@ Other targets run outside CI:
 | `make gls` | Synthesizes `ptr_top` at the minimum sizes and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
 | `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count, unrouted nets and the result of the flow's final power-grid check of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops |
 | `make grid` | Runs the flow for each unit in `GRID_UNITS` through the floorplan and power grid only, then counts the M4 to M5 via columns of VDD and VSS on every macro and runs `check_power_grid` on both nets, with the logic cells removed because they are not placed yet |
-| `make cells` | Synthesizes each unit in `CELL_UNITS` alone at the minimum sizes with the flow's synthesis step, once flattened as `make pnr` lays it out and once with the unit's own submodules kept, and prints the cells and macros of the unit and of each submodule |
+| `make cells` | Synthesizes each unit in `CELL_UNITS` alone at the minimum sizes with the flow's synthesis step, once flattened as `make pnr` lays it out and once with the unit's own submodules kept, prints the cells and macros of the unit and of each submodule, and times the flattened netlist at the WC corner after pre-placement buffering as `make synth` does |
 
 ## Measured results
 
@@ -114,19 +114,22 @@ Other targets run outside CI:
 | Throughput | One 64-byte message per 8 cycles on both inputs at once | Admission gap 8 cycles at line rate; `feedback_full_rate` runs both inputs at full rate with exact exposure | `make test` |
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
-| Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors | `make scrub` |
-| Line coverage of `rtl/` | 90% | 98.0% (649 of 662 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.9% (1,269 of 1,296) | `make coverage` |
-| Cover points of the verification plan | Every one hit | 42 of 42 | `make coverage` |
+| Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
+| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.0% (1,333 of 1,360) | `make coverage` |
+| Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 59,980 and 51 macros, `ptr_exp` 57,437 and 87, `ptr_ref` 36,919 and 46, `ptr_ctl` 28,104, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2; `ptr_exp` and `ptr_ord` were measured before the instrument number in the position error log and the registered `now` in the age queue | `make pnr` (its synthesis step) |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on this revision (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
+| Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps | `make cells` |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | 40 min 40 s on six cores (`taskset -c 2-7`) shared with one layout in detailed routing, 117 minutes of CPU time (revision 4b187a5, whose RTL differs from this one only in the position merge of `ptr_exp`) | `make ci` |
+| The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the position merge select of `ptr_exp` and the fixes to two order-key tests); coverage, mutants and formal as on six cores |  `make ci` |
 
 ### Unit layouts
 
@@ -161,6 +164,8 @@ as failed.
 | `ptr_fb` | 1 | Hold margin 5 ps, `gc_pending` on the split budget | 30,532 (2) | Global routing | +15.9 / 0 | +5.0 / 0 | Stopped twice in the first pass, at 40% with 971 violations | `make pnr PNR_UNITS=ptr_fb` |
 | `ptr_ref` | 1 | Hold margin 5 ps | 36,284 (46) | Placement | +242.3 / 0 | −34.8 / −59,687 | Not reached: hold repair in clock tree synthesis stopped at the buffer limit, −235.5 ps left after 9,536 buffers | `make pnr PNR_UNITS=ptr_ref` |
 | `ptr_ref` | 2 | Hold margin 10 ps, macros 10 µm apart | 67,296 (46), with 6,529 hold buffers | Global routing | +10.3 / 0 | +10.0 / 0 | Stopped at the start of detailed routing, to free the host for the other checks | `make pnr PNR_UNITS=ptr_ref` |
+| `ptr_chk` | 3 | Revision 7f41e4f, hold margin 10 ps, platform power grid | 24,280 (4), 3,238 µm² | Whole flow | WC +60.4 / 0, BC +162.1 / 0 | WC +45.4 / 0, BC −0.1 / −0.1 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_fb` | 2 | Revision 7f41e4f, hold margin 10 ps, platform power grid | 31,531 (2), 4,197 µm² | Whole flow | WC +42.6 / 0, BC +239.4 / 0 | WC +34.1 / 0, BC −20.5 / −608.3 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -168,7 +173,15 @@ figures were read from the final database with `syn/corners.tcl`, because
 the flow's final report stopped first. The second runs of `ptr_ctl` and
 the first of `ptr_fb` were made from a revision whose SDC put `gc_pending`
 on the split budget (input delay 1,380 ps rather than 600 ps), which is
-stricter for these units. Their RTL is that of this revision.
+stricter for these units.
+
+Only a run that the flow finished or failed on its own counts as an attempt
+at a clean layout. By that rule the third run of `ptr_chk` and the second
+of `ptr_fb` are the first attempts of these units, because every earlier
+run was stopped by hand or by the host's memory limit. Both ran side by
+side with three threads each, while other builds shared the host, and took
+2 h 1 min and 2 h 43 min. Their RTL is that of this revision, and their
+power grid was the platform's, which the final check found connected.
 
 `ptr_exp` and `ptr_ord` have not been laid out, because each is still far
 past the unit size that the flow lays out in an hour (see Known issues).
@@ -276,16 +289,21 @@ because those stripes meet other M6 stripes.
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC) is met by
-  `ptr_ingress` alone (its fourth run). Of the others, `ptr_egress`,
-  `ptr_ctl`, `ptr_chk` and `ptr_ref` have had two attempts each, `ptr_fb`
-  one, and `ptr_exp` and `ptr_ord` none, and none is clean. Their best
-  figures are in the table of unit layouts. `ptr_egress` is routed with no
-  DRC violation and no unrouted net, but misses hold at BC by 6.8 ps (its
-  run repaired hold with the older 5 ps margin) and failed the flow's
-  power-grid check with the platform's grid. `ptr_chk`, `ptr_ctl`, `ptr_fb` and `ptr_ref` are clean
-  after global routing and did not finish detailed routing. Detailed
-  routing of a 20,000 to 30,000-cell unit took one and a half to two hours
-  and 7 to 13 GB here, so no more than two could route at once.
+  `ptr_ingress` alone (its fourth run). `ptr_chk` and `ptr_fb` have now
+  been routed through the whole flow with 0 DRC violations, 0 unrouted nets
+  and the power grid connected, but miss hold at BC by 0.1 ps and 20.5 ps
+  (TNS −608.3 ps for `ptr_fb`) while WC hold holds with 45.4 ps and
+  34.1 ps to spare. Hold was repaired before detailed routing with the
+  10 ps margin of `syn/config.mk`. Why the fast-corner slack fell below
+  zero after routing, and which endpoints of `ptr_fb` fail, has not been
+  traced. `ptr_egress` is routed with no DRC violation and no unrouted net,
+  but misses hold at BC by 6.8 ps (its run repaired hold with the older
+  5 ps margin) and failed the flow's power-grid check with the platform's
+  grid. `ptr_ctl` and `ptr_ref` are clean after global routing and have
+  not finished detailed routing in any run, and `ptr_exp` and `ptr_ord`
+  have not been laid out. Detailed routing of a 20,000 to 30,000-cell
+  unit took one and a half to three hours and 7 to 13 GB here, so no more
+  than two could route at once.
 - Power grid: the second run of `ptr_egress` failed the flow's final
   power-grid check (PSM-0069) with the platform's grid, which left the VDD
   pins of two sequence-table macros (`fakeram7_64x21`) unconnected. The
@@ -354,18 +372,21 @@ because those stripes meet other M6 stripes.
   pins on the left, bottom, top and right) with at most 27 pins in 5 µm,
   but the pins' own wirelength estimate doubled (249,000 µm against
   118,000 µm). That floorplan has not been placed or routed.
-- `ptr_exp` (57,437 cells) and `ptr_ord` (59,980 cells) are still past
-  40,000 cells at the minimum sizes (the flow's `synth` step of each unit
-  alone, `DESIGN_NAME=ptr_exp` or `ptr_ord`) and have not been laid out.
-  They were 66,162 and 74,899 cells before the changes below. The position
-  table of `ptr_exp` has since been changed to decode the eight key words
-  and one way's data words per op, and to write only the way an op hits or
-  allocates. In `ptr_ord`, no lookup record holds key words any more. A
-  commit writes only the way it fills or empties, and a lookup of the
-  walker or a host command writes its corrected words back in the next
-  cycle. The cell counts of both units after these changes are given under
-  Measured results. The `make gls` and `make synth` figures above were taken before
-  these changes. No size below the minimum has been tried.
+- `ptr_ord` is still past its 40,000-cell aim at the minimum sizes: 47,860
+  cells and 52 macros flattened (`make cells CELL_UNITS=ptr_ord`), down
+  from 59,919 on revision 7f41e4f. The order records no longer hold key
+  words (each record fell from about 4,600 cells to 1,447, and the key
+  write stage from 6,144 to 2,013), but the concurrent mass cancel and the
+  age-queue slot check added about 5,000 (`u_walk` 2,333, the 16-entry
+  expiry FIFO 2,225, `u_age` 3,470). What is left is mostly the key table
+  with its 32 decoders and placement search (16,972), the data-table
+  pipeline (12,879) and the six fault queues (7,798). This was the second
+  reduction of the unit. `ptr_exp` meets the aim with 37,545 cells. Neither
+  unit has been laid out. The `make gls` and `make synth` figures above
+  were taken before these changes, and no size below the minimum has been
+  tried.
+- `ptr_ctl` keeps its 16-entry error log in flops, which takes 19,481 of
+  its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`).
 - Earlier layout attempts found four failing paths, and each is now fixed
   in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
   registered from next state in `ptr_egress`, the egress payload beats are
@@ -394,11 +415,13 @@ because those stripes meet other M6 stripes.
   not check. `ptr_ord_pipe` keeps that slot as the expected slot of every
   op, but reads it only in host delete and clear way ops, which issue on a
   grant.
-- CI aims at half an hour on eight cores and must finish within 90 minutes
-  on two. The previous revision, which gave each long target every core and
-  kept the tests of one simulator on one worker, passed in 41 minutes on an
-  eight-core machine that one layout's global routing shared for its first
-  ten minutes. This revision has not been timed on a whole CI run.
+- CI has not been timed on all eight cores of an idle host. The two runs
+  above were made while other work ran on the host. On six cores it took
+  40 min 40 s, past the half-hour aim. The build step of the coverage
+  models took 28 minutes of it (57 minutes on two cores), beside the
+  mutants and the proofs, and the tests that follow it took 6 to 7
+  minutes. Every test waits until all the models are built, and the tests
+  are not ordered longest first.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
@@ -425,6 +448,10 @@ because those stripes meet other M6 stripes.
   type matters.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
+- The specification does not say how soon a corrected read shows in
+  `CNT_ECC_SINGLE`. A count reaches the register a few cycles after the
+  write-back that a testbench sees by backdoor, so the scrub-neighbour
+  tests drain the gate before they read the counter.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
