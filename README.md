@@ -210,34 +210,38 @@ been measured again.
 flattened, as `make pnr` lays it out, and once with the unit's own
 submodules kept, which gives the cells of each submodule. Keeping the
 submodules stops optimization across their ports, so the kept total is the
-larger. Cells include the macros. These figures are of the RTL of commit
-7f41e4f, from `make cells CELL_UNITS="ptr_exp ptr_ord"` with one thread.
+larger. Cells include the macros. The tables compare revision 7f41e4f with
+this one, both from `make cells` with one thread. In between, the position
+table came to decode only the key words and one way per op, the order
+records lost their key words, and `ptr_ord` gained the concurrent mass
+cancel and the slot check of age-queue marks.
 
-| `ptr_exp` | Cells | Macros |
-|---|---|---|
-| Flattened, as laid out | 57,718 | 87 |
-| Submodules kept | 60,417 | 87 |
-| `ptr_exp` outside its submodules | 2,752 | 0 |
-| `u_position` (`ptr_exp_position`) | 42,432 | 72 |
-| `u_exposure` (`ptr_exp_exposure`) | 15,233 | 15 |
+| `ptr_exp` | Cells, 7f41e4f | Cells, this revision | Macros |
+|---|---|---|---|
+| Flattened, as laid out | 57,718 | 37,545 | 87 |
+| Submodules kept | 60,417 | 39,205 | 87 |
+| `ptr_exp` outside its submodules | 2,752 | 2,752 | 0 |
+| `u_position` (`ptr_exp_position`) | 42,432 | 21,539 | 72 |
+| `u_exposure` (`ptr_exp_exposure`) | 15,233 | 14,914 | 15 |
 
-| `ptr_ord` | Cells | Macros |
-|---|---|---|
-| Flattened, as laid out | 59,919 | 51 |
-| Submodules kept | 74,516 | 51 |
-| `ptr_ord` outside its submodules | 1,803 | 0 |
-| `u_keys` (`ptr_ord_keys`) | 14,171 | 32 |
-| `u_pipe` (`ptr_ord_pipe`) | 12,679 | 16 |
-| `u_faults` (`ptr_ord_faults`) | 7,904 | 0 |
-| `u_key_write` (`ptr_ord_key_write`) | 6,144 | 0 |
-| `g_record[0]` to `g_record[4]` (`ptr_ord_record`), each | 4,550 to 4,615 | 0 |
-| `u_age` (`ptr_ord_age`) | 2,524 | 1 |
-| `u_free` (`ptr_ord_free`) | 2,223 | 2 |
-| `u_host` (`ptr_ord_host`) | 1,406 | 0 |
-| `u_track` (`ptr_ord_track`) | 1,253 | 0 |
-| `u_key_errors` (`ptr_ord_key_errors`) | 984 | 0 |
-| `u_match_hash` (`ptr_ord_hash`) | 333 | 0 |
-| `u_walk` (`ptr_ord_walk`) | 252 | 0 |
+| `ptr_ord` | Cells, 7f41e4f | Cells, this revision | Macros now |
+|---|---|---|---|
+| Flattened, as laid out | 59,919 | 47,860 | 52 |
+| Submodules kept | 74,516 | 63,029 | 52 |
+| `ptr_ord` outside its submodules | 1,803 | 1,876 | 0 |
+| `u_keys` (`ptr_ord_keys`) | 14,171 | 16,972 | 32 |
+| `u_pipe` (`ptr_ord_pipe`) | 12,679 | 12,879 | 16 |
+| `u_faults` (`ptr_ord_faults`) | 7,904 | 7,798 | 0 |
+| `u_age` (`ptr_ord_age`) | 2,524 | 3,470 | 2 |
+| `u_walk` (`ptr_ord_walk`) | 252 | 2,333 | 0 |
+| `u_expire` (`ptr_fifo`, new) | — | 2,225 | 0 |
+| `u_free` (`ptr_ord_free`) | 2,223 | 2,092 | 2 |
+| `u_key_write` (`ptr_ord_key_write`) | 6,144 | 2,013 | 0 |
+| `g_record[0]` to `g_record[4]` (`ptr_ord_record`), each | 4,550 to 4,615 | 1,447 | 0 |
+| `u_host` (`ptr_ord_host`) | 1,406 | 1,419 | 0 |
+| `u_track` (`ptr_ord_track`) | 1,253 | 1,233 | 0 |
+| `u_key_errors` (`ptr_ord_key_errors`) | 984 | 1,149 | 0 |
+| `u_match_hash` (`ptr_ord_hash`) | 333 | 335 | 0 |
 
 ### Power grid
 
