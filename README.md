@@ -116,7 +116,7 @@ Other targets run outside CI:
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
 | Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.0% (1,333 of 1,360) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
 | Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
