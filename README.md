@@ -52,7 +52,8 @@ ASAP7 with its SRAM macros.
 - An uncorrectable sequence entry read for a message puts only that
   message's account into reject-new. An uncorrectable session or account
   entry is logged once and stays poisoned until the host rewrites it.
-- A clear-way host command that frees an order-key way whatever it holds.
+- A clear-way host command that frees an order-key way whatever it holds,
+  and an error log that names the uncorrectable ways of an order-key error.
 - Mass cancel of any number of session, account and global scopes at once,
   each served by the same walker passes and reported done on its own. A
   cancel left unanswered holds its scope only until its age timeout.
