@@ -129,8 +129,8 @@ Other targets run outside CI:
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
-| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | 40 min 40 s on six cores (`taskset -c 2-7`) shared with one layout in detailed routing, 117 minutes of CPU time (revision 4b187a5, whose RTL differs from this one only in the position merge of `ptr_exp`) | `make ci` |
-| The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the position merge select of `ptr_exp` and the fixes to two order-key tests); coverage, mutants and formal as on six cores |  `make ci` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4, whose code is that of this revision); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
+| The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
 ### Unit layouts
 
@@ -420,13 +420,11 @@ because those stripes meet other M6 stripes.
   not check. `ptr_ord_pipe` keeps that slot as the expected slot of every
   op, but reads it only in host delete and clear way ops, which issue on a
   grant.
-- CI has not been timed on all eight cores of an idle host. The two runs
-  above were made while other work ran on the host. On six cores it took
-  40 min 40 s, past the half-hour aim. The build step of the coverage
-  models took 28 minutes of it (57 minutes on two cores), beside the
-  mutants and the proofs, and the tests that follow it took 6 to 7
-  minutes. Every test waits until all the models are built, and the tests
-  are not ordered longest first.
+- On two cores CI spends most of its time building models. The build step
+  of the coverage models took 57 of its 66 minutes, beside the mutants and
+  the proofs, and every test waits until all the models are built. The
+  two-core run was made on a revision before the last change to
+  `ptr_exp_position` and to one test, and has not been repeated.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
