@@ -2,7 +2,8 @@
 
 set clk_period 2560
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set clk_uncertainty 50
+set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # Budgets of the ports between units
 #
@@ -46,6 +47,18 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 if {$reference_pin eq ""} {
   error "constraint.sdc: no flop to reference the port budgets to"
 }
+
+# Hold guard bands for the routed clock tree. Hold is repaired after global
+# routing, on clock wires estimated from the global route, and at BC the
+# routed tree came out faster than that estimate and unevenly so: on ptr_fb
+# the flops' clock arrived 37 ps earlier and the SRAM macros' 12 ps earlier,
+# and a write-data pin repaired to +10.0 ps ended at -20.5 ps; on ptr_chk an
+# output repaired to +10 ps ended at -0.1 ps. Every hold check at a macro clock
+# pin therefore carries 30 ps more uncertainty, and every output's minimum
+# delay is 10 ps tighter than its budget. Both only tighten the checks, and
+# the final reports measure against the tighter figures.
+set hold_guard_macro 30
+set hold_guard_output 10
 
 set budget_rules {}
 proc budget {patterns input_max input_min output_max output_min} {
@@ -116,7 +129,7 @@ foreach rule $budget_rules {
     }
     if {[llength $outputs]} {
       set_output_delay -max $output_max -clock clk -reference_pin $reference_pin $outputs
-      set_output_delay -min $output_min -clock clk -reference_pin $reference_pin $outputs
+      set_output_delay -min [expr {$output_min - $::hold_guard_output}] -clock clk -reference_pin $reference_pin $outputs
     }
   }
 }
@@ -125,6 +138,16 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   if {![dict exists $budget_of $name]} {
     error "constraint.sdc: no budget rule for port $name"
   }
+}
+
+set macro_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend macro_clock_pins $pin
+  }
+}
+if {[llength $macro_clock_pins]} {
+  set_clock_uncertainty -hold [expr {$clk_uncertainty + $hold_guard_macro}] $macro_clock_pins
 }
 
 # Drive and load of every port
