@@ -5,12 +5,12 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+source "$root/scripts/unit_params.sh"
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 export TMPDIR=/tmp
 cores=${NUM_CORES:-1}
-declare -A size=([NUM_SESSIONS]=64 [NUM_INSTRUMENTS]=1024 [NUM_ORDERS]=4096)
 
 # Split the units from the flow settings
 units=()
@@ -28,13 +28,7 @@ for unit in "${units[@]}"; do
   source_file="$root/rtl/$unit.v"
   [ -f "$source_file" ] || { echo "grid: no unit $unit"; exit 1; }
 
-  # Pass only the size parameters that the unit declares
-  params=""
-  for name in NUM_SESSIONS NUM_INSTRUMENTS NUM_ORDERS; do
-    if grep -Eq "parameter +$name\b" "$source_file"; then
-      params+="$name ${size[$name]} "
-    fi
-  done
+  params=$(unit_params "$source_file")
   run="$build/$unit"
   mkdir -p "$run"
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
