@@ -81,5 +81,10 @@ endif
 # tightest flop allows only about 13 ps before setup suffers.
 export HOLD_SLACK_MARGIN = 10
 
+# Repair hold after global routing with the guard bands of constraint.sdc at
+# the macro clock pins and the outputs, and write the constraints without them
+export PRE_GLOBAL_ROUTE_TCL = $(PTR_ROOT)/syn/grt_guard.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PTR_ROOT)/syn/grt_guard.tcl
+
 # Report slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/corners.tcl

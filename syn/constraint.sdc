@@ -36,29 +36,36 @@ set reset_input_min 50
 # Count every port budget from the clock at this unit's own flops. One
 # balanced tree clocks every unit, so a neighbour launches and captures at the
 # same insertion delay as this unit, and the clock pin of one flop stands for
-# it. Before clock tree synthesis the arrival there is zero.
+# it. Before clock tree synthesis the arrival there is zero. The flop with the
+# first name is taken, so that reading this file again after clock tree
+# synthesis keeps the same reference.
 set reference_pin ""
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    set reference_pin $pin
-    break
+    if {$reference_pin eq "" || [string compare [get_full_name $pin] [get_full_name $reference_pin]] < 0} {
+      set reference_pin $pin
+    }
   }
 }
 if {$reference_pin eq ""} {
   error "constraint.sdc: no flop to reference the port budgets to"
 }
 
-# Hold guard bands for the routed clock tree. Hold is repaired after global
-# routing, on clock wires estimated from the global route, and at BC the
-# routed tree came out faster than that estimate and unevenly so: on ptr_fb
-# the flops' clock arrived 37 ps earlier and the SRAM macros' 12 ps earlier,
-# and a write-data pin repaired to +10.0 ps ended at -20.5 ps; on ptr_chk an
-# output repaired to +10 ps ended at -0.1 ps. Every hold check at a macro clock
-# pin therefore carries 30 ps more uncertainty, and every output's minimum
-# delay is 10 ps tighter than its budget. Both only tighten the checks, and
-# the final reports measure against the tighter figures.
-set hold_guard_macro 30
-set hold_guard_output 10
+# Hold guard bands, applied only while the flow repairs hold after global
+# routing (syn/grt_guard.tcl sets PTR_HOLD_GUARD and reads this file again).
+# That repair times clock wires estimated from the global route, and at BC
+# the routed tree came out faster than the estimate and unevenly so: on
+# ptr_fb the flops' clock arrived 37 ps earlier and the SRAM macros' 12 ps
+# earlier, so a write-data pin repaired to +10.0 ps ended at -20.5 ps, and on
+# ptr_chk an output repaired to +10 ps ended at -0.1 ps. The repair therefore
+# aims 30 ps higher at macro clock pins and 10 ps higher at outputs. Every
+# other step, and the final timing, uses the budgets as they stand.
+set hold_guard_macro 0
+set hold_guard_output 0
+if {[info exists ::env(PTR_HOLD_GUARD)] && $::env(PTR_HOLD_GUARD)} {
+  set hold_guard_macro 30
+  set hold_guard_output 10
+}
 
 set budget_rules {}
 proc budget {patterns input_max input_min output_max output_min} {
@@ -146,6 +153,8 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     lappend macro_clock_pins $pin
   }
 }
+# Set the macro pins' hold uncertainty every time, so that reading this file
+# without the guard removes it
 if {[llength $macro_clock_pins]} {
   set_clock_uncertainty -hold [expr {$clk_uncertainty + $hold_guard_macro}] $macro_clock_pins
 }
