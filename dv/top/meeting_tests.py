@@ -1,0 +1,590 @@
+"""Requests that meet on one entry."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from harness import Account, Instrument, TestbenchError, bring_up, standard_config
+from model import messages as msg
+from traffic import Client, Exchange, ExchangeOrder
+
+IRQ_FAULT = 1 << 0
+IRQ_MASS_CANCEL = 1 << 3
+IRQ_INIT = 1 << 4
+CAUSE_MALFORMED_FEEDBACK = 0x0B
+TABLE_NONE = 15
+
+RELEASE_OFFSETS = range(-9, 19, 2)
+BUSY_KINDS = ("table write", "recover clear", "session reset")
+POP_OFFSETS = range(-4, 5)
+IRQ_OFFSETS = range(-5, 6)
+RESTART_OFFSETS = (-64, -16, -6, -4, -3, -2, 2, 6, 16, 64)
+HOST_WRITE_OFFSETS = range(-20, 26, 2)
+
+
+def even(cycle):
+    return cycle + (cycle & 1)
+
+
+def outcome(tb, message, since=-1):
+    """Reason code of a request's reject, "forward", or None while it has no outcome."""
+    for frame in tb.epoch.outputs["m_client"]:
+        data = frame.data
+        if frame.first > since and data[2] == msg.REJECT and msg.decode(data).session == message.session \
+                and msg.field_u32(data, 24) == message.seq:
+            return data[21]
+    for frame in tb.epoch.outputs["m_exch"]:
+        sent = msg.decode(frame.data)
+        if frame.first > since and not frame.generated \
+                and (sent.type, sent.session, sent.clord) == (message.type, message.session, message.clord):
+            return "forward"
+    return None
+
+
+async def apb_raw(tb, address, value=None, cycle=None):
+    """Drive one APB transfer by hand and return its completion cycle, read data and pslverr.
+
+    The cocotbext-apb master raises on an unexpected pslverr, and these tests
+    write registers whose answer depends on the cycle, so they drive the bus
+    themselves. With a cycle given, the transfer completes in exactly that cycle.
+    """
+    dut = tb.dut
+    if cycle is not None:
+        if tb.cycle > cycle - 2:
+            raise TestbenchError(f"APB transfer for cycle {cycle} asked for in cycle {tb.cycle}")
+        await tb.wait_cycle(cycle - 2)
+
+    # Drive the setup phase
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = int(value is not None)
+    dut.s_apb_paddr.value = address
+    dut.s_apb_pwdata.value = (value or 0) & msg.MASK32
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_pprot.value = 0
+
+    # Drive the access phase, then take the answer from the port monitor
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    done = tb.cycle + 1
+    await RisingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    await ReadOnly()
+    record = next((r for r in reversed(tb.epoch.apb) if r.cycle == done), None)
+    if record is None or record.addr != address:
+        raise TestbenchError(f"APB transfer to 0x{address:04x} not seen in cycle {done}")
+    return done, record.data, record.slverr
+
+
+async def watch_irq(tb, rises, stop):
+    """Record every cycle in which the irq pin goes from low to high."""
+    previous = int(tb.dut.irq.value)
+    while not stop["done"]:
+        await RisingEdge(tb.dut.clk)
+        pin = int(tb.dut.irq.value)
+        if pin and not previous:
+            rises.append(tb.cycle + 1)
+        previous = pin
+
+
+def check_monitor(tb):
+    if tb.errors:
+        raise AssertionError(f"{len(tb.errors)} monitor errors, first: {tb.errors[0]}")
+
+
+@cocotb.test()
+async def release_order_sweep(dut):
+    config = standard_config(
+        sessions=len(RELEASE_OFFSETS) + 1,
+        sessions_per_account=1,
+        instruments=4,
+        instrument=lambda: Instrument(low=50, high=500, max_quantity=100_000),
+        account=lambda: Account(sell_limit=150_000, max_notional=1_000_000),
+    )
+    tb = await bring_up(dut, config, seed=201)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Rest a sell of 1,000 at 100 on every account and acknowledge it
+    resting = {}
+    for trial in range(len(RELEASE_OFFSETS)):
+        session = trial + 1
+        resting[session] = ExchangeOrder(client.send(client.new(session, 3, msg.SELL, 100, 1000)))
+    await tb.drain()
+    for book in resting.values():
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+    tb.log.info("%d resting sells acknowledged by cycle %d", len(resting), tb.cycle)
+
+    # Cancel each resting sell from the exchange while a sell of 60,000 notional arrives
+    orders = {}
+    for trial, offset in enumerate(RELEASE_OFFSETS):
+        session = trial + 1
+        c0 = even(tb.cycle + 60)
+        cancel = exchange.feedback(msg.CANCEL_ACK, resting[session], kind=0)
+        order = client.new(session, 3, msg.SELL, 100, 600)
+        feedback_task = cocotb.start_soon(tb.send_feedback_at(cancel.encode(), c0 - offset - 7))
+        await client.send_at(order, c0)
+        await feedback_task
+        orders[session] = order
+        await tb.cycles(40)
+    await tb.drain()
+
+    # Check the outcomes at the two certain ends of the release window
+    reached = {}
+    for trial, offset in enumerate(RELEASE_OFFSETS):
+        session = trial + 1
+        order_frame = next(f for f in tb.epoch.orders if msg.decode(f.data).session == session
+                           and msg.decode(f.data).quantity == 600)
+        cancel_frame = next(f for f in tb.epoch.feedback if msg.decode(f.data).session == session
+                            and msg.decode(f.data).type == msg.CANCEL_ACK)
+        distance = order_frame.first - cancel_frame.last
+        reached[distance] = outcome(tb, orders[session])
+    tb.log.info("c0 minus fL reached, with outcomes: %s",
+                ", ".join(f"{d}: {r if r == 'forward' else msg.reason_name(r)}" for d, r in sorted(reached.items())))
+    assert set(reached) == set(RELEASE_OFFSETS), f"sweep reached {sorted(reached)}"
+    for distance, result in reached.items():
+        if distance <= -2:
+            assert result == msg.CREDIT, f"order {-distance} cycles before the release's fL gave {result}"
+        elif distance >= 14:
+            assert result == "forward", f"order {distance} cycles after the release's fL gave {result}"
+    await tb.read_state(config)
+    tb.finish()
+
+
+async def busy_profile(tb, first_command, phase):
+    """Start a command and read TBL_STATUS every other cycle from phase cycles after it until idle."""
+    written, _, error = await apb_raw(tb, msg.REG_TBL_CMD, first_command, cycle=tb.cycle + 4)
+    assert not error, f"first command 0x{first_command:x} got pslverr"
+    busy = {}
+    cycle = written + phase
+    while True:
+        done, value, _ = await apb_raw(tb, msg.REG_TBL_STATUS, cycle=cycle)
+        busy[done - written] = bool(value & 1)
+        if not value & 1:
+            return busy
+        if done - written > 2000:
+            raise TestbenchError(f"command 0x{first_command:x} still busy after 2000 cycles")
+        cycle = done + 2
+
+
+async def run_command_busy(dut, strict):
+    config = standard_config(sessions=8, instruments=4)
+    tb = await bring_up(dut, config, seed=202)
+    client = Client(tb, tb.rng)
+    session = 2
+    first_index = 32
+
+    # Measure the busy cycles of a shadow instrument write, whose window a table write can share
+    first_command = msg.table_command(msg.OP_WRITE, msg.TBL_INSTRUMENT)
+    await tb.set_window(first_index, 0)
+    for word in range(8):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, 0)
+    tb.tbl_data = [0] * 8
+    busy = {}
+    for phase in (2, 3, 2, 3):
+        for distance, state in (await busy_profile(tb, first_command, phase)).items():
+            if busy.setdefault(distance, state) != state:
+                raise TestbenchError(f"busy {distance} cycles after the command differs between runs")
+        await tb.cycles(20)
+    last_busy = max(d for d, state in busy.items() if state)
+    assert all(busy[d] for d in busy if d <= last_busy), f"busy profile has a gap: {sorted(busy.items())}"
+    tb.log.info("shadow write busy through %d cycles after its TBL_CMD write", last_busy)
+    distances = range(2, last_busy + 5)
+
+    # Leave RECOVER_STATUS at 0 and the session's expected number at 2
+    async def accepted_global_clear():
+        await tb.write(msg.REG_RECOVER_CMD, msg.RECOVER_ARM | 1 << 2)
+        await tb.write(msg.REG_RECOVER_CMD, msg.RECOVER_CLEAR | 1 << 2)
+        return await tb.read(msg.REG_RECOVER_STATUS) & 1
+
+    assert await accepted_global_clear() == 0, "an armed global clear was refused"
+    client.send(client.new(session, 1, msg.BUY, 100, 1))
+    await tb.drain()
+
+    # Write each command at every distance from a busy command
+    results = []
+    for kind in BUSY_KINDS:
+        for distance in distances:
+            index = first_index + 1 + len(results) % 30
+            word = 1000 + len(results)
+            await tb.set_window(index, 0)
+            await tb.write(msg.REG_TBL_DATA, word)
+            tb.tbl_data[0] = word
+            written, _, _ = await apb_raw(tb, msg.REG_TBL_CMD, first_command, cycle=tb.cycle + 4)
+            if kind == "table write":
+                second = (msg.REG_TBL_CMD, msg.table_command(msg.OP_WRITE, msg.TBL_SESSION))
+            elif kind == "recover clear":
+                second = (msg.REG_RECOVER_CMD, msg.RECOVER_CLEAR | 1 << 2)
+            else:
+                second = (msg.REG_SESSION_RESET, session)
+            done, _, refused = await apb_raw(tb, *second, cycle=written + distance)
+            await tb.wait_idle()
+
+            # Find whether the second command took effect
+            if kind == "table write":
+                status, words = await tb.table_read(msg.TBL_SESSION, index, bank=0, words=1)
+                took = status == msg.STATUS_OK and words[0] == word
+            elif kind == "recover clear":
+                took = await tb.read(msg.REG_RECOVER_STATUS) & 1 == 1
+                if took:
+                    assert await accepted_global_clear() == 0, "an armed global clear was refused"
+            else:
+                status, words = await tb.table_read(msg.TBL_INBOUND_SEQ, session, words=1)
+                took = words[0] == 1
+                client.seq[session] = words[0]
+                if took:
+                    client.send(client.new(session, 1, msg.BUY, 100, 1))
+                    await tb.drain()
+            results.append((kind, done - written, refused, took))
+
+    # Compare pslverr and effect with the measured busy cycles
+    for kind in BUSY_KINDS:
+        trials = [r for r in results if r[0] == kind]
+        tb.log.info("%s: refused at distances %s, taken at %s", kind,
+                    [d for _, d, refused, _ in trials if refused], [d for _, d, refused, _ in trials if not refused])
+    wrong = [(kind, d, refused, took) for kind, d, refused, took in results
+             if refused != busy.get(d, False) or took == refused]
+    last_cycle = [entry for entry in wrong if entry[1] == last_busy and not entry[2] and entry[3]]
+    if last_cycle:
+        tb.log.info("%d commands written in the last cycle that TBL_STATUS reads busy were accepted",
+                    len(last_cycle))
+    if not strict:
+        wrong = [entry for entry in wrong if entry not in last_cycle]
+    assert not wrong, f"commands at distances where busy says otherwise, or refused and taken: {wrong[:6]}"
+
+    # Write MC_CMD while a command is busy
+    scopes = []
+    for distance in (2, last_busy // 2, last_busy):
+        target = 40 + len(scopes)
+        written, _, _ = await apb_raw(tb, msg.REG_TBL_CMD, first_command, cycle=tb.cycle + 4)
+        done, _, refused = await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | target << 16, cycle=written + distance)
+        await tb.wait_idle()
+        assert not refused, f"MC_CMD {done - written} cycles after a table command got pslverr"
+        scopes.append(target)
+    pending = await tb.read(msg.REG_MC_SESSION_PENDING + 4)
+    status = await tb.read(msg.REG_MC_STATUS)
+    tb.log.info("MC_CMD of sessions %s accepted while busy; pending word 1 0x%08x, MC_STATUS 0x%x",
+                scopes, pending, status)
+    assert all(pending >> (s - 32) & 1 for s in scopes), f"pending word 1 reads 0x{pending:08x}"
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def command_busy_sweep(dut):
+    await run_command_busy(dut, strict=False)
+
+
+@cocotb.test()
+async def command_busy_last_cycle(dut):
+    await run_command_busy(dut, strict=True)
+
+
+async def record_pin(tb, trace, stop):
+    """Keep the irq pin level of every cycle, numbered as the port monitor numbers them."""
+    while not stop["done"]:
+        await RisingEdge(tb.dut.clk)
+        await ReadOnly()
+        trace[tb.cycle + 1] = int(tb.dut.irq.value)
+
+
+def first_level(trace, level, after):
+    return next((cycle for cycle in sorted(trace) if cycle > after and trace[cycle] == level), None)
+
+
+async def read_head(tb):
+    """Held count, cause word and time of the oldest error log entry."""
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    cause = await tb.read(msg.REG_ERRLOG_CAUSE)
+    time = await tb.read(msg.REG_ERRLOG_TIME_LO)
+    return held, cause, time
+
+
+class MalformedFeedback:
+    """Feedback frames with a bad version byte, each logged as malformed feedback."""
+
+    def __init__(self, tb, client, exchange):
+        self.tb = tb
+        self.exchange = exchange
+        self.book = ExchangeOrder(client.send(client.new(1, 1, msg.BUY, 20, 10)))
+
+    def frame(self):
+        bad = self.exchange.feedback(msg.ACK, self.book, kind=msg.KIND_NEW)
+        bad.version = 2
+        self.exchange.seq[bad.session] -= 1
+        return bad.encode()
+
+    async def send_at(self, cycle):
+        await self.tb.send_feedback_at(self.frame(), cycle)
+
+    def last_beat(self, first):
+        frame = next(f for f in self.tb.epoch.feedback if f.first == first)
+        return frame.last
+
+
+async def counter_offset(tb):
+    """CYCLE_LO minus the monitor's cycle number."""
+    done, value, _ = await apb_raw(tb, msg.REG_CYCLE_LO)
+    return value - done
+
+
+@cocotb.test()
+async def errlog_pop_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=203)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+
+    # Find the lag from a malformed frame's last beat to its log time
+    offset = await counter_offset(tb)
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    held, cause, time = await read_head(tb)
+    lag = time - offset - faults.last_beat(start)
+    tb.log.info("malformed feedback logged %d cycles after its last beat (cause word 0x%08x)", lag, cause)
+    assert held == 1 and cause & 0xFF == CAUSE_MALFORMED_FEEDBACK, f"log holds {held}, cause word 0x{cause:08x}"
+
+    # Pop the one entry held while the next fault is logged, at each offset
+    results = []
+    for distance in POP_OFFSETS:
+        start = even(tb.cycle + 40)
+        logged = start + 7 + lag
+        sending = cocotb.start_soon(faults.send_at(start))
+        popped, _, _ = await apb_raw(tb, msg.REG_ERRLOG_POP, 0, cycle=logged - distance)
+        await sending
+        await tb.cycles(60)
+        held, cause, time = await read_head(tb)
+        expected_time = faults.last_beat(start) + lag + offset
+        results.append((logged - popped, held, cause & 0xFF, time - expected_time))
+    tb.log.info("log time minus pop cycle, held, cause and time error: %s", results)
+    assert {r[0] for r in results} == set(POP_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+    wrong = [r for r in results if r[1:] != (1, CAUSE_MALFORMED_FEEDBACK, 0)]
+    assert not wrong, f"log not left holding exactly the new fault: {wrong}"
+
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def irq_clear_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=204)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+    trace = {}
+    stop = {"done": False}
+    cocotb.start_soon(record_pin(tb, trace, stop))
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_FAULT)
+    await tb.write(msg.REG_IRQ_STATUS, 0x1F)
+
+    # Find the cycle the pin rises after a frame's last beat, and how long a clear takes to drop it
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    rise = first_level(trace, 1, start)
+    rise_lag = rise - faults.last_beat(start)
+    cleared, _, _ = await apb_raw(tb, msg.REG_IRQ_STATUS, IRQ_FAULT, cycle=tb.cycle + 4)
+    await tb.cycles(8)
+    pin_delay = first_level(trace, 0, cleared) - (cleared + 1)
+    tb.log.info("irq rises %d cycles after the last beat; a clear reaches the pin %d cycles late", rise_lag, pin_delay)
+
+    # Clear the bit at each offset from the edge that sets it again
+    results = []
+    for distance in IRQ_OFFSETS:
+        start = even(tb.cycle + 40)
+        set_edge = start + 7 + rise_lag - 1 - pin_delay
+        sending = cocotb.start_soon(faults.send_at(start))
+        cleared, _, _ = await apb_raw(tb, msg.REG_IRQ_STATUS, IRQ_FAULT, cycle=set_edge - distance)
+        await sending
+        await tb.cycles(40)
+        status = await tb.read(msg.REG_IRQ_STATUS) & IRQ_FAULT
+        pin = trace[tb.cycle]
+        reached = faults.last_beat(start) + rise_lag - 1 - pin_delay - cleared
+        results.append((reached, status, pin))
+        await tb.write(msg.REG_IRQ_STATUS, IRQ_FAULT)
+        await tb.cycles(8)
+    stop["done"] = True
+    tb.log.info("set edge minus clear edge, IRQ_STATUS bit 0 and pin: %s", results)
+    assert {r[0] for r in results} == set(IRQ_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+    for reached, status, pin in results:
+        assert pin == status, f"offset {reached}: irq pin {pin} with IRQ_STATUS bit 0 at {status}"
+        if reached > 0:
+            assert status, f"fault logged {reached} cycles after the clear was lost"
+        elif reached < 0:
+            assert not status, f"clear {-reached} cycles after the fault left the bit set"
+        else:
+            tb.log.info("set and clear in one cycle: bit 0 reads %d", status)
+
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def mass_cancel_restart(dut):
+    config = standard_config(sessions=4, instruments=2)
+    tb = await bring_up(dut, config, seed=205)
+    trace = {}
+    stop = {"done": False}
+    cocotb.start_soon(record_pin(tb, trace, stop))
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_MASS_CANCEL)
+    await tb.write(msg.REG_IRQ_STATUS, 0x1F)
+    period = 2 * tb.num_orders
+
+    # Find a pass boundary from a scope that holds no order
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | 20 << 16)
+    written = tb.epoch.apb[-1].cycle
+    while first_level(trace, 1, written) is None:
+        if tb.cycle > written + 2 * period + 100:
+            raise AssertionError(f"scope of session 20 not done within two passes of cycle {written}")
+        await tb.cycles(64)
+    boundary = first_level(trace, 1, written)
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    tb.log.info("MC_CMD in cycle %d done with the interrupt in cycle %d; passes of %d cycles",
+                written, boundary, period)
+
+    # Request every scope in the next pass, then request them again around its end
+    targets = {21 + n: delta for n, delta in enumerate(RESTART_OFFSETS)}
+    control = 21 + len(RESTART_OFFSETS)
+    await tb.wait_cycle(boundary + 200)
+    for session in list(targets) + [control]:
+        await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | session << 16)
+    restarts = {}
+    for session, delta in targets.items():
+        done, _, refused = await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | session << 16,
+                                         cycle=boundary + period + delta)
+        assert not refused, f"MC_CMD for pending session {session} got pslverr"
+        restarts[session] = done - boundary - period
+
+    # Read the pending word closely around the next two boundaries
+    reads = []
+    for ends in (2, 3):
+        edge = boundary + ends * period
+        await tb.wait_cycle(edge - 40)
+        while tb.cycle < edge + 40:
+            value = await tb.read(msg.REG_MC_SESSION_PENDING)
+            reads.append((tb.epoch.apb[-1].cycle, value))
+        await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    stop["done"] = True
+    rises = [cycle for cycle in sorted(trace) if trace[cycle] and not trace.get(cycle - 1, 1)]
+    tb.log.info("mass cancel interrupt rose in cycles %s", rises)
+
+    # A scope restarted before the boundary ends with the control scope, one restarted after it a pass later
+    ends = {}
+    for session in list(targets) + [control]:
+        clear = [cycle for cycle, value in reads if not value >> session & 1]
+        ends[session] = clear[0] if clear else None
+    tb.log.info("restart offsets %s; first read with the bit clear %s", restarts, ends)
+    for session in list(targets) + [control]:
+        delta = restarts.get(session, -period)
+        if abs(delta) <= 2:
+            continue
+        passes = 2 if delta < 0 else 3
+        edge = boundary + passes * period
+        before = [cycle for cycle, value in reads if cycle < edge - 1 and not value >> session & 1]
+        after = [cycle for cycle, value in reads if cycle >= edge - 1 and cycle <= edge + 40 and value >> session & 1]
+        assert not before and not after, (
+            f"session {session} restarted {delta} cycles from a boundary: clear in {before[:3]}, "
+            f"still set in {after[:3]}, expected done in cycle {edge - 1}"
+        )
+    await tb.read_state(config)
+    tb.finish()
+
+
+async def host_write_trial(tb, client, session, distance, table, words):
+    """Write a live entry with TBL_CMD at a distance from an order's c0 and return the cycles and the order."""
+    await tb.set_window(session, 0)
+    for word, value in enumerate(words):
+        if tb.tbl_data[word] != value:
+            await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+            tb.tbl_data[word] = value
+    c0 = even(tb.cycle + 40)
+    order = client.new(session, 1, msg.BUY, 100, 10)
+    client.stamp(order, advance=False)
+    sending = cocotb.start_soon(tb.send_order_at(order.encode(), c0))
+    written, _, refused = await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_WRITE, table),
+                                        cycle=c0 - distance)
+    assert not refused, f"write of table {table} entry {session} got pslverr"
+
+    # Find the first cycle that TBL_STATUS reads idle
+    while True:
+        idle, value, _ = await apb_raw(tb, msg.REG_TBL_STATUS)
+        if not value & 1:
+            break
+    await sending
+    await tb.drain()
+    assert value >> 4 & 0xF == msg.STATUS_OK, f"write of table {table} entry {session} returned {value >> 4 & 0xF}"
+    return c0, written, idle, order
+
+
+@cocotb.test()
+async def host_write_order_sweep(dut):
+    distances = list(HOST_WRITE_OFFSETS)
+    config = standard_config(sessions=len(distances), sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=206)
+    client = Client(tb, tb.rng)
+    failures = []
+    host_number = 50
+    host_open = 5000
+
+    # Write each session's inbound number while an order with the old number arrives
+    sequence = []
+    for session, distance in enumerate(distances):
+        c0, written, idle, order = await host_write_trial(tb, client, session, distance, msg.TBL_INBOUND_SEQ,
+                                                          [host_number] + [0] * 7)
+        first = outcome(tb, order)
+        client.seq[session] = host_number
+        check = client.send(client.new(session, 1, msg.BUY, 100, 1))
+        await tb.drain()
+        second = outcome(tb, check)
+        status, words = await tb.table_read(msg.TBL_INBOUND_SEQ, session, words=1)
+        client.seq[session] = words[0]
+        sequence.append((c0 - written, idle - written, first, second, words[0]))
+        if first not in ("forward", msg.BAD_SEQUENCE):
+            failures.append(f"sequence: order at offset {c0 - written} gave {first}")
+        if c0 > idle and first != msg.BAD_SEQUENCE:
+            failures.append(f"sequence: order {c0 - idle} cycles after the idle read gave {first}")
+        if second != "forward" or words[0] != host_number + 1:
+            failures.append(f"sequence: order at offset {c0 - written} left the entry at {words[0]}, "
+                            f"and the next order on {host_number} gave {second}")
+    tb.log.info("inbound sequence writes (c0 minus write, idle read minus write, outcomes, entry): %s", sequence)
+
+    # Write each account's open buy notional while an order on it arrives
+    exposure = []
+    for session, distance in enumerate(distances):
+        account = config.sessions[session].account
+        c0, written, idle, order = await host_write_trial(tb, client, account, distance, msg.TBL_EXPOSURE,
+                                                          [host_open] + [0] * 7)
+        result = outcome(tb, order)
+        status, words = await tb.table_read(msg.TBL_EXPOSURE, account, words=2)
+        open_buy = words[0] | words[1] << 32
+        exposure.append((c0 - written, idle - written, result, open_buy))
+        allowed = {host_open, host_open + order.price * order.quantity}
+        if c0 > idle:
+            allowed = {host_open + order.price * order.quantity}
+        if result != "forward" or open_buy not in allowed:
+            failures.append(f"exposure: order at offset {c0 - written} gave {result} and left open buy "
+                            f"{open_buy}, expected one of {sorted(allowed)}")
+    tb.log.info("exposure writes (c0 minus write, idle read minus write, outcome, open buy): %s", exposure)
+
+    # Check that each sweep changes from the old entry to the written one at a single offset
+    for name, trials, before in (("sequence", sequence, "forward"), ("exposure", exposure, host_open)):
+        seen = [entry[2] == before if name == "sequence" else entry[3] == before for entry in trials]
+        crossings = sum(1 for a, b in zip(seen, seen[1:]) if a != b)
+        last_before = max((entry[0] for entry, early in zip(trials, seen) if early), default=None)
+        tb.log.info("%s: the order's op comes first up to c0 minus write of %s", name, last_before)
+        if crossings > 1 or (seen and not seen[0] and crossings):
+            failures.append(f"{name}: outcome changes {crossings} times across the sweep")
+
+    # The model applies live host writes at their write cycle, so this test checks its own outcomes
+    check_monitor(tb)
+    reached = {entry[0] for entry in sequence}
+    assert reached == set(distances), f"offsets reached {sorted(reached)}"
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
