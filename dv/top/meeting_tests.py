@@ -17,7 +17,7 @@ RELEASE_OFFSETS = range(-9, 19, 2)
 BUSY_KINDS = ("table write", "recover clear", "session reset")
 POP_OFFSETS = range(-4, 5)
 IRQ_OFFSETS = range(-5, 6)
-RESTART_OFFSETS = (-64, -16, -6, -4, -3, -2, 2, 6, 16, 64)
+RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
 
 
@@ -427,8 +427,7 @@ async def irq_clear_sweep(dut):
     tb.finish()
 
 
-@cocotb.test()
-async def mass_cancel_restart(dut):
+async def run_mass_cancel_restart(dut, strict):
     config = standard_config(sessions=4, instruments=2)
     tb = await bring_up(dut, config, seed=205)
     trace = {}
@@ -452,7 +451,7 @@ async def mass_cancel_restart(dut):
 
     # Request every scope in the next pass, then request them again around its end
     targets = {21 + n: delta for n, delta in enumerate(RESTART_OFFSETS)}
-    control = 21 + len(RESTART_OFFSETS)
+    control = 20
     await tb.wait_cycle(boundary + 200)
     for session in list(targets) + [control]:
         await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | session << 16)
@@ -482,11 +481,13 @@ async def mass_cancel_restart(dut):
         clear = [cycle for cycle, value in reads if not value >> session & 1]
         ends[session] = clear[0] if clear else None
     tb.log.info("restart offsets %s; first read with the bit clear %s", restarts, ends)
+    # The pending bits clear in the cycle after the boundary and the interrupt follows a cycle later,
+    # so a restart at delta -2 is written in the boundary cycle itself
     for session in list(targets) + [control]:
         delta = restarts.get(session, -period)
-        if abs(delta) <= 2:
+        if delta == -2 or (not strict and delta == -3):
             continue
-        passes = 2 if delta < 0 else 3
+        passes = 2 if delta < -2 else 3
         edge = boundary + passes * period
         before = [cycle for cycle, value in reads if cycle < edge - 1 and not value >> session & 1]
         after = [cycle for cycle, value in reads if cycle >= edge - 1 and cycle <= edge + 40 and value >> session & 1]
@@ -496,6 +497,16 @@ async def mass_cancel_restart(dut):
         )
     await tb.read_state(config)
     tb.finish()
+
+
+@cocotb.test()
+async def mass_cancel_restart(dut):
+    await run_mass_cancel_restart(dut, strict=False)
+
+
+@cocotb.test()
+async def mass_cancel_restart_before_boundary(dut):
+    await run_mass_cancel_restart(dut, strict=True)
 
 
 async def host_write_trial(tb, client, session, distance, table, words):
@@ -588,3 +599,123 @@ async def host_write_order_sweep(dut):
     reached = {entry[0] for entry in sequence}
     assert reached == set(distances), f"offsets reached {sorted(reached)}"
     assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+async def reset_with_first_access(tb, index, word):
+    """Reset, write TBL_INDEX from cycle 0, then start a shadow session write during the init sweep."""
+    dut = tb.dut
+
+    def setup_phase():
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_paddr.value = msg.REG_TBL_INDEX
+        dut.s_apb_pwdata.value = index
+        dut.s_apb_pstrb.value = 0xF
+
+    resetting = cocotb.start_soon(tb.reset(10, before_release=setup_phase))
+    await tb.cycles(2)
+    tb.ord_source.clear()
+    tb.fb_source.clear()
+    tb.set_backpressure()
+    await resetting
+
+    # Finish the first transfer, which completes in cycle 1
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await RisingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    await ReadOnly()
+    first = tb.epoch.apb[0] if tb.epoch.apb else None
+    assert first is not None and first.addr == msg.REG_TBL_INDEX and first.cycle == 1, (
+        f"first APB transfer after reset: {first}")
+    tb.tbl_index = index
+
+    # Start the command and read the identity and status registers during the sweep
+    await apb_raw(tb, msg.REG_TBL_DATA, word)
+    tb.tbl_data = [word] + [None] * 7
+    written, _, refused = await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_WRITE, msg.TBL_SESSION))
+    assert not refused, "table write during the init sweep got pslverr"
+    _, identity, _ = await apb_raw(tb, msg.REG_ID)
+    _, status, _ = await apb_raw(tb, msg.REG_STATUS)
+    _, table_status, _ = await apb_raw(tb, msg.REG_TBL_STATUS)
+    tb.log.info("cycle %d after reset: TBL_CMD written, ID 0x%08x, STATUS 0x%x, TBL_STATUS 0x%x",
+                written, identity, status, table_status)
+    assert identity == msg.ID_VALUE and not status & msg.STATUS_INIT_DONE and table_status & 1, (
+        f"during the sweep: ID 0x{identity:08x}, STATUS 0x{status:x}, TBL_STATUS 0x{table_status:x}")
+
+    # Check that the command completes after the sweep and the sweep left its entry alone
+    swept = await tb.wait_init()
+    command = await tb.wait_idle()
+    done = tb.cycle
+    status, words = await tb.table_read(msg.TBL_SESSION, index, bank=0, words=1)
+    tb.log.info("init done by cycle %d, command idle by %d with status %d, shadow entry %d reads %s",
+                swept, done, command, index, [hex(w) for w in words])
+    assert command == msg.STATUS_OK and words == [word], f"shadow entry {index} reads {words}, status {command}"
+
+
+async def check_cleared(tb, label):
+    """Read the state that reset must clear."""
+    values = {
+        "CONTROL": await tb.read(msg.REG_CONTROL),
+        "SESSION_KILL": await tb.read(msg.REG_SESSION_KILL),
+        "ACCOUNT_KILL": await tb.read(msg.REG_ACCOUNT_KILL),
+        "MC_STATUS": await tb.read(msg.REG_MC_STATUS),
+        "MC_SESSION_PENDING": await tb.read(msg.REG_MC_SESSION_PENDING),
+        "REJECT_NEW": await tb.read(msg.REG_REJECT_NEW),
+        "ERRLOG_STATUS": await tb.read(msg.REG_ERRLOG_STATUS),
+        "IRQ_ENABLE": await tb.read(msg.REG_IRQ_ENABLE),
+        "IRQ_STATUS fault, overflow, mass cancel": await tb.read(msg.REG_IRQ_STATUS) & 0xB,
+        "STATUS reject-new, kill, mass cancel, log": await tb.read(msg.REG_STATUS) & 0x78,
+    }
+    tb.log.info("%s: %s", label, ", ".join(f"{name} 0x{value:x}" for name, value in values.items()))
+    left = {name: value for name, value in values.items() if value}
+    assert not left, f"{label}: not cleared by reset: {left}"
+
+
+@cocotb.test()
+async def reset_first_access(dut):
+    config = standard_config(sessions=8, instruments=4)
+    tb = await bring_up(dut, config, seed=207)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Reset a quiet gate
+    await reset_with_first_access(tb, 9, 0x0100_0003)
+    client.reset()
+    await check_cleared(tb, "after a quiet reset")
+    await tb.load_config(config)
+
+    # Leave a kill, a pending mass cancel, a log entry and a busy swap, then reset under traffic
+    faults = MalformedFeedback(tb, client, exchange)
+    books = [ExchangeOrder(client.send(client.new(session, 1, msg.BUY, 100, 5))) for session in range(4)]
+    await tb.drain()
+    await tb.write(msg.REG_IRQ_ENABLE, 0x1F)
+    await tb.write(msg.REG_SESSION_KILL, 1 << 6)
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | 7 << 16)
+    await faults.send_at(even(tb.cycle + 10))
+    await tb.cycles(60)
+    for book in books:
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    for _ in range(12):
+        client.send(client.new(tb.rng.randrange(4), 1, msg.BUY, 100, 5))
+    await tb.wait_first_beats(len(tb.epoch.orders) + 4)
+    await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_SWAP, msg.TBL_SESSION))
+    tb.log.info("reset asserted with %d of %d frames admitted and a swap busy in cycle %d",
+                tb.first_beats, len(tb.epoch.orders) + 12, tb.cycle)
+    await reset_with_first_access(tb, 11, 0x0100_0002)
+    client.reset()
+    exchange.seq = {}
+    await check_cleared(tb, "after a reset under traffic")
+
+    # Check that the sessions killed and cancelled before the reset trade again
+    await tb.load_config(config)
+    sent = [client.send(client.new(session, 1, msg.BUY, 100, 5)) for session in range(8)]
+    await tb.drain()
+    results = [outcome(tb, message) for message in sent]
+    tb.log.info("orders of sessions 0 to 7 after the reset: %s", results)
+    assert results == ["forward"] * 8, f"orders after the reset gave {results}"
+    await tb.read_state(config)
+    tb.finish()

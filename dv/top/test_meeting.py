@@ -21,11 +21,15 @@ SIZES = {
 CASES = [
     ("meeting_tests", "release_order_sweep", "min", None),
     ("meeting_tests", "command_busy_sweep", "min", None),
-    ("meeting_tests", "command_busy_last_cycle", "min", "a command written in the last cycle that TBL_STATUS reads busy is accepted"),
+    ("meeting_tests", "command_busy_last_cycle", "min",
+     "a command written in the last cycle that TBL_STATUS reads busy is accepted"),
     ("meeting_tests", "errlog_pop_sweep", "min", None),
     ("meeting_tests", "irq_clear_sweep", "min", None),
     ("meeting_tests", "mass_cancel_restart", "min", None),
+    ("meeting_tests", "mass_cancel_restart_before_boundary", "min",
+     "an MC_CMD one cycle before the pass boundary restarts its scope as if written after it"),
     ("meeting_tests", "host_write_order_sweep", "min", None),
+    ("meeting_tests", "reset_first_access", "min", None),
 ]
 
 
