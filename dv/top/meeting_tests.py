@@ -10,7 +10,11 @@ from traffic import Client, Exchange, ExchangeOrder
 IRQ_FAULT = 1 << 0
 IRQ_MASS_CANCEL = 1 << 3
 IRQ_INIT = 1 << 4
+CAUSE_SEQUENCE_GAP = 0x03
+CAUSE_UNMATCHED = 0x04
+CAUSE_EXPIRED = 0x07
 CAUSE_MALFORMED_FEEDBACK = 0x0B
+EXPIRY_TIMEOUT = 400
 TABLE_NONE = 15
 
 RELEASE_OFFSETS = range(-9, 19, 2)
@@ -19,6 +23,7 @@ POP_OFFSETS = range(-4, 5)
 IRQ_OFFSETS = range(-5, 6)
 RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
+FAULT_OFFSETS = range(-3, 4)
 
 
 def even(cycle):
@@ -717,5 +722,111 @@ async def reset_first_access(dut):
     results = [outcome(tb, message) for message in sent]
     tb.log.info("orders of sessions 0 to 7 after the reset: %s", results)
     assert results == ["forward"] * 8, f"orders after the reset gave {results}"
+    await tb.read_state(config)
+    tb.finish()
+
+
+async def read_log(tb):
+    """Pop every error log entry and return (cause, account, global bit, time) for each."""
+    entries = []
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    for _ in range(held):
+        cause = await tb.read(msg.REG_ERRLOG_CAUSE)
+        time = await tb.read(msg.REG_ERRLOG_TIME_LO)
+        entries.append((cause & 0xFF, cause >> 16, cause >> 12 & 1, time))
+        await tb.write(msg.REG_ERRLOG_POP, 0)
+    return entries
+
+
+async def recover_global(tb):
+    await tb.write(msg.REG_RECOVER_CMD, msg.RECOVER_ARM | 1 << 2)
+    await tb.write(msg.REG_RECOVER_CMD, msg.RECOVER_CLEAR | 1 << 2)
+    refused = await tb.read(msg.REG_RECOVER_STATUS) & 1
+    assert not refused, "global clear refused"
+
+
+@cocotb.test()
+async def two_faults_one_cycle(dut):
+    config = standard_config(sessions=len(FAULT_OFFSETS) + 3, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=208)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+    offset = await counter_offset(tb)
+
+    # Find the log lag of a malformed frame and of an expired request
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    malformed_lag = (await read_log(tb))[0][3] - offset - faults.last_beat(start)
+    await recover_global(tb)
+    await tb.write(msg.REG_AGE_TIMEOUT, EXPIRY_TIMEOUT)
+    order = await client.send_at(client.new(2, 1, msg.BUY, 100, 5), even(tb.cycle + 20))
+    await tb.cycles(EXPIRY_TIMEOUT + 200)
+    c0 = next(f.first for f in tb.epoch.orders if msg.decode(f.data).session == 2)
+    entries = await read_log(tb)
+    assert [e[0] for e in entries] == [CAUSE_EXPIRED], f"log after an unanswered request: {entries}"
+    expiry_lag = entries[0][3] - offset - c0
+    tb.log.info("malformed feedback logged %d cycles after its last beat, expiry %d cycles after c0 with "
+                "AGE_TIMEOUT %d", malformed_lag, expiry_lag, EXPIRY_TIMEOUT)
+
+    # Log an expiry and a malformed frame at each distance, one account per trial
+    results = []
+    for trial, distance in enumerate(FAULT_OFFSETS):
+        session = 3 + trial
+        c0 = even(tb.cycle + 40)
+        timeout = EXPIRY_TIMEOUT + ((expiry_lag + distance - malformed_lag - 7) & 1)
+        await tb.write(msg.REG_AGE_TIMEOUT, timeout)
+        expired = c0 + expiry_lag + timeout - EXPIRY_TIMEOUT
+        sending = cocotb.start_soon(faults.send_at(expired + distance - malformed_lag - 7))
+        order = await client.send_at(client.new(session, 1, msg.BUY, 100, 5), c0)
+        await sending
+        await tb.cycles(expired + 100 - tb.cycle)
+        entries = await read_log(tb)
+        results.append((session, outcome(tb, order), entries))
+        await recover_global(tb)
+    await tb.write(msg.REG_AGE_TIMEOUT, 0)
+
+    # Both faults are logged, oldest first, and in one cycle the order table's comes first
+    reached = []
+    for session, result, entries in results:
+        causes = sorted((e[0], e[1], e[2]) for e in entries)
+        assert result == "forward", f"order of session {session} gave {result}"
+        assert causes == [(CAUSE_EXPIRED, config.sessions[session].account, 0), (CAUSE_MALFORMED_FEEDBACK, 0, 1)], (
+            f"session {session}: log holds {entries}")
+        times = {e[0]: e[3] for e in entries}
+        distance = times[CAUSE_MALFORMED_FEEDBACK] - times[CAUSE_EXPIRED]
+        reached.append(distance)
+        first = entries[0][0]
+        if distance == 0:
+            assert first == CAUSE_EXPIRED, f"faults of one cycle logged as {entries}"
+        else:
+            assert entries[0][3] < entries[1][3], f"log not oldest first: {entries}"
+    tb.log.info("malformed minus expiry log time reached %s", reached)
+    assert 0 in reached, "no trial logged the two faults in one cycle"
+    check_monitor(tb)
+
+
+@cocotb.test()
+async def two_faults_one_frame(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=209)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    book = ExchangeOrder(client.send(client.new(2, 1, msg.BUY, 100, 5)))
+    await tb.drain()
+
+    # Send a fill that is both a sequence gap and names no order
+    book.clord += 77
+    exchange.send(exchange.feedback(msg.FILL, book, price=100, quantity=1, seq=5))
+    await tb.drain()
+    await tb.cycles(40)
+    faults = await tb.read(msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_FAULTS"))
+    entries = await read_log(tb)
+    tb.log.info("CNT_FAULTS %d, log %s", faults, entries)
+    causes = sorted(e[0] for e in entries)
+    assert causes == [CAUSE_SEQUENCE_GAP, CAUSE_UNMATCHED] and faults == 2, (
+        f"fill with a sequence gap and no order: CNT_FAULTS {faults}, log {entries}")
     await tb.read_state(config)
     tb.finish()

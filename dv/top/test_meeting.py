@@ -30,6 +30,8 @@ CASES = [
      "an MC_CMD one cycle before the pass boundary restarts its scope as if written after it"),
     ("meeting_tests", "host_write_order_sweep", "min", None),
     ("meeting_tests", "reset_first_access", "min", None),
+    ("meeting_tests", "two_faults_one_cycle", "min", None),
+    ("meeting_tests", "two_faults_one_frame", "min", None),
 ]
 
 
