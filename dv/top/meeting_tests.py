@@ -24,6 +24,7 @@ IRQ_OFFSETS = range(-5, 6)
 RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
 FAULT_OFFSETS = range(-3, 4)
+PAIR_SPACINGS = range(8, 26, 2)
 
 
 def even(cycle):
@@ -828,5 +829,83 @@ async def two_faults_one_frame(dut):
     causes = sorted(e[0] for e in entries)
     assert causes == [CAUSE_SEQUENCE_GAP, CAUSE_UNMATCHED] and faults == 2, (
         f"fill with a sequence gap and no order: CNT_FAULTS {faults}, log {entries}")
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def account_pair_spacing(dut):
+    spacings = list(PAIR_SPACINGS)
+    config = standard_config(sessions=2 * len(spacings), sessions_per_account=1, instruments=2)
+    for session in range(len(spacings)):
+        config.accounts[session] = Account(buy_limit=15_000, max_long=1_000)
+        config.accounts[len(spacings) + session] = Account(buy_limit=1_000_000, max_long=150)
+    tb = await bring_up(dut, config, seed=210)
+    client = Client(tb, tb.rng)
+
+    # Send two buys on one account and instrument at each spacing, on credit and on position limits
+    pairs = []
+    for limit, base, expected in (("credit", 0, msg.CREDIT), ("position", len(spacings), msg.POSITION)):
+        for trial, spacing in enumerate(spacings):
+            session = base + trial
+            c0 = even(tb.cycle + 20)
+            first = await client.send_at(client.new(session, 1, msg.BUY, 100, 100), c0)
+            second = await client.send_at(client.new(session, 1, msg.BUY, 100, 60), c0 + spacing)
+            pairs.append((limit, spacing, session, first, second, expected))
+            await tb.cycles(40)
+    await tb.drain()
+
+    # Check that the later order always sees the earlier one's reservation
+    results = []
+    for limit, spacing, session, first, second, expected in pairs:
+        frames = sorted(f.first for f in tb.epoch.orders if msg.decode(f.data).session == session)
+        results.append((limit, frames[1] - frames[0], outcome(tb, first), outcome(tb, second)))
+    tb.log.info("limit, c0 spacing and outcomes: %s", results)
+    for (limit, spacing, _, _, _, expected), (_, reached, first, second) in zip(pairs, results):
+        assert reached == spacing, f"{limit} pair sent {spacing} apart arrived {reached} apart"
+        assert first == "forward" and second == expected, (
+            f"{limit} pair {spacing} cycles apart gave {first} and {second}")
+    await tb.read_state(config)
+    tb.finish()
+
+
+@cocotb.test()
+async def swap_busy_write(dut):
+    config = standard_config(sessions=8, instruments=4)
+    tb = await bring_up(dut, config, seed=211)
+    swap = msg.table_command(msg.OP_SWAP, msg.TBL_SESSION)
+
+    # Measure the busy cycles of a swap with its copy
+    busy = {}
+    for phase in (2, 3):
+        for distance, state in (await busy_profile(tb, swap, phase)).items():
+            if busy.setdefault(distance, state) != state:
+                raise TestbenchError(f"swap busy {distance} cycles after the command differs between runs")
+    last_busy = max(d for d, state in busy.items() if state)
+    tb.log.info("swap busy through %d cycles after its TBL_CMD write", last_busy)
+
+    # Write a shadow session entry at distances across the end of the copy
+    results = []
+    distances = sorted({2, last_busy // 2} | set(range(last_busy - 3, last_busy + 5)))
+    for trial, distance in enumerate(distances):
+        index = 16 + trial
+        word = 2000 + trial
+        await tb.set_window(index, 0)
+        await tb.write(msg.REG_TBL_DATA, word)
+        tb.tbl_data[0] = word
+        written, _, _ = await apb_raw(tb, msg.REG_TBL_CMD, swap, cycle=tb.cycle + 4)
+        done, _, refused = await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_WRITE, msg.TBL_SESSION),
+                                         cycle=written + distance)
+        await tb.wait_idle()
+        status, words = await tb.table_read(msg.TBL_SESSION, index, bank=0, words=1)
+        results.append((done - written, refused, words[0] == word))
+    tb.log.info("shadow write distance from the swap, pslverr and kept: %s", results)
+    for distance, refused, kept in results:
+        expected = busy.get(distance, False)
+        if distance == last_busy and not refused:
+            tb.log.info("shadow write in the swap's last busy cycle accepted")
+            expected = False
+        assert refused == expected and kept != refused, (
+            f"shadow write {distance} cycles after the swap: pslverr {refused}, kept {kept}, busy {expected}")
     await tb.read_state(config)
     tb.finish()

@@ -19,8 +19,10 @@ SIZES = {
 
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
+    ("meeting_tests", "account_pair_spacing", "min", None),
     ("meeting_tests", "release_order_sweep", "min", None),
     ("meeting_tests", "command_busy_sweep", "min", None),
+    ("meeting_tests", "swap_busy_write", "min", None),
     ("meeting_tests", "command_busy_last_cycle", "min",
      "a command written in the last cycle that TBL_STATUS reads busy is accepted"),
     ("meeting_tests", "errlog_pop_sweep", "min", None),
