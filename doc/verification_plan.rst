@@ -842,6 +842,202 @@ way.
        completes with bad command, changes nothing and leaves the error to
        the scrubber, which counts it once
 
+Requests that meet
+------------------
+
+The specification gives an outcome wherever two requests can meet on one
+address, entry or resource. The table lists each such rule with the section
+of the interface specification that states it and the test that drives the
+two requests across the cycles where the outcome changes. The tests of
+``dv/top/test_meeting.py`` run on the minimum build and take about a minute
+with two pytest workers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Specification
+     - Test
+   * - Two orders on one account or position: the later ``c0`` sees the
+       earlier commit
+     - Requests that meet, State sampled by a message
+     - ``account_pair_spacing`` (credit and position, ``c0`` 8 to 24
+       cycles apart), ``fill_price_credit``
+   * - Two new orders with one key, and a new order against the delete of
+       its key
+     - Requests that meet, Order-key placement
+     - ``duplicate_in_pipeline``
+   * - Two orders on one session's token bucket
+     - Throttle
+     - ``line_rate_random``, without a timing sweep
+   * - A fill increase and an order on one account
+     - State sampled by a message (fill increases)
+     - ``fill_order_sweep``
+   * - A release and an order on one account
+     - State sampled by a message (releases)
+     - ``release_order_sweep``
+   * - A cancel or replace and feedback for the same order
+     - State sampled by a message (feedback matches)
+     - ``cancel_replace_race``
+   * - An order and a host write to the same live entry
+     - Requests that meet, State sampled by a message (host commands)
+     - ``host_write_order_sweep``
+   * - A host shadow write and the scrubber on one entry
+     - Requests that meet
+     - ``host_write_vs_scrub``
+   * - A swap and messages in flight
+     - State sampled by a message (bank swap)
+     - ``swap_sweep``
+   * - A kill write, or the kill of an ``MC_CMD``, and a message half
+       received
+     - State sampled by a message (kill and reject-new), Mass cancel
+     - ``kill_sweep``, ``mass_cancel_many_scopes``
+   * - A frame and a generated cancel waiting for admission
+     - Admission
+     - ``mass_cancel_load``
+   * - A clear way and an order or feedback on the same bucket
+     - Clearing an order-key way
+     - ``clear_way_race``
+   * - Two faults in one cycle, and two faults of one feedback frame
+     - Requests that meet, Errors and fail-closed
+     - ``two_faults_one_cycle``, ``two_faults_one_frame``
+   * - ``TBL_CMD``, ``RECOVER_CMD`` or ``SESSION_RESET`` written while a
+       command is busy
+     - Table window
+     - ``command_busy_sweep``, ``command_busy_last_cycle``
+   * - A shadow write against a swap and its copy
+     - Table window
+     - ``swap_busy_write``
+   * - ``MC_CMD`` written while a table command is busy
+     - Table window, Mass cancel
+     - ``command_busy_sweep``
+   * - ``MC_CMD`` for a scope that is already pending
+     - Mass cancel
+     - ``mass_cancel_restart``, ``mass_cancel_restart_before_boundary``
+   * - ``MC_CMD`` for several scopes within one pass
+     - Mass cancel
+     - ``mass_cancel_many_scopes``
+   * - Snapshot and restore against fills on the entry
+     - Snapshot and restore
+     - ``ecc_double_exposure``
+   * - ``ERRLOG_POP`` against a new fault, with the log not full
+     - Registers
+     - ``errlog_pop_sweep``
+   * - An ``IRQ_STATUS`` clear against a new event
+     - Registers
+     - ``irq_clear_sweep``
+   * - A table command written during the init sweep
+     - Reset and initialization
+     - ``reset_first_access``
+   * - Reset alone and under traffic, with an access in the first cycle
+       after it
+     - Reset and initialization
+     - ``reset_first_access``, ``reset_mid_traffic``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``account_pair_spacing[min]``
+     - Two buys on one account and instrument with ``c0`` 8 to 24 cycles
+       apart, on nine accounts whose credit limit fits only one and nine
+       whose maximum long quantity fits only one. The second must get
+       credit (0x18) or position (0x19) at every spacing
+   * - ``release_order_sweep[min]``
+     - A resting sell of 100,000 notional on each of 14 accounts with a
+       sell limit of 150,000, cancelled by the exchange (cancel-ack kind 0)
+       while a sell of 60,000 arrives with ``c0 − fL`` from −9 to 17. The
+       order gets credit at −2 and below and is forwarded at 14 and above.
+       The model accepts either outcome in between
+   * - ``command_busy_sweep[min]``
+     - The busy cycles of a shadow instrument write are read from
+       ``TBL_STATUS`` every cycle. A shadow session write, a global recovery
+       clear without an arm and a session reset are then each written 2 to
+       11 cycles after that command. Each must get ``pslverr`` and change
+       nothing while ``TBL_STATUS`` reads busy, and take effect otherwise.
+       The last busy cycle is left out (see Known failures). ``MC_CMD``
+       written 2, 3 and 7 cycles after the command must be accepted and
+       show its pending bit
+   * - ``command_busy_last_cycle[min]``
+     - The same run with the last busy cycle included
+   * - ``swap_busy_write[min]``
+     - A shadow session write 2 cycles after a swap, halfway through its
+       copy and from 3 cycles before to 4 after its last busy cycle. It
+       must be refused while the swap is busy, and kept by the shadow bank
+       when it is accepted
+   * - ``mass_cancel_restart[min]``
+     - A pass boundary is found from the interrupt of a scope with no
+       orders. Ten session scopes and a control scope are then requested
+       in the next pass, and the ten are requested again from 64 cycles
+       before to 64 after the end of that pass. A scope requested again
+       before the boundary must be done with the control scope, at the end
+       of the following pass, and one requested after it a pass later. The
+       pending word is read every other cycle around both boundaries, and
+       the pending bit must clear in the cycle after the boundary, which
+       is two cycles before the interrupt. The restart written in the cycle
+       before the boundary is not checked (see Known failures)
+   * - ``mass_cancel_restart_before_boundary[min]``
+     - The same run with that restart checked
+   * - ``host_write_order_sweep[min]``
+     - A host write of a session's inbound sequence entry (to 50), then of
+       its account's exposure entry, with an order of that session at
+       ``c0`` from 20 cycles before to 24 after the ``TBL_CMD`` write. An
+       order whose first beat follows the first idle ``TBL_STATUS`` read
+       must see the new entry. Earlier orders may see either entry, but the
+       host value must never be lost: the next order on number 50 is
+       forwarded and the open buy notional is the host value, with or
+       without the order's reservation. The outcome may change only once
+       across the sweep. The model applies live host writes at their write
+       cycle, so this test checks its own outcomes and does not replay the
+       model
+   * - ``errlog_pop_sweep[min]``
+     - With one entry in the log, ``ERRLOG_POP`` written from 4 cycles
+       before to 4 after a malformed feedback frame is logged. The log must
+       then hold exactly the new entry, with its cause and time
+   * - ``irq_clear_sweep[min]``
+     - ``IRQ_STATUS`` bit 0 cleared from 5 cycles before to 5 after the
+       cycle in which a malformed feedback frame sets it, with the bit
+       clear beforehand. A set after the clear must stay, a set before it
+       must be cleared, and ``irq`` must follow the bit
+   * - ``two_faults_one_cycle[min]``
+     - An expired request (``AGE_TIMEOUT`` 400 or 401) and a malformed
+       feedback frame logged from 3 cycles apart to the same cycle, each
+       trial on its own account with a global recovery after it. Both must
+       be logged, oldest first, and the order table's fault ahead of the
+       feedback path's when they share a cycle. The model does not keep
+       the age check, so the test checks its own outcomes
+   * - ``two_faults_one_frame[min]``
+     - A fill that is both a sequence gap and names no order. Both faults
+       must be logged and ``CNT_FAULTS`` must rise by two
+   * - ``reset_first_access[min]``
+     - Reset of a quiet gate, then reset with a session kill, a pending
+       mass cancel, a log entry, a busy swap and frames in flight. After
+       each, ``TBL_INDEX`` is written with its setup phase in cycle 0 and a
+       shadow session write is started during the init sweep. ``ID`` must
+       read right and ``STATUS`` and ``TBL_STATUS`` busy during the sweep,
+       the write must complete after the sweep and be kept, and every kill,
+       pending scope, log entry and reject-new bit, ``IRQ_ENABLE`` and the
+       fault, overflow and mass-cancel interrupt bits must read clear.
+       Orders of the killed and cancelled sessions are then forwarded
+
+The specification states no outcome for the meetings below. The tests log
+what the gate does in these cases and check nothing more:
+
+* a counter read in the cycle in which the counter counts (the scoreboard
+  reads counters only when no traffic is in flight);
+* a session reset and a message of that session in flight, because the
+  host command rule names table writes, restores, invalidates and clear
+  ways only;
+* how early an order must arrive to be applied before a host write to its
+  entry. ``host_write_order_sweep`` found the order first up to a ``c0``
+  2 cycles after the write for the inbound sequence entry, and 10 cycles
+  before it for the exposure entry;
+* an ``IRQ_STATUS`` clear in the cycle in which the bit is set again
+  (``irq_clear_sweep`` reads the bit set);
+* an ``ERRLOG_POP`` in the cycle in which a fault arrives at a full log;
+* a ``RECOVER_CMD`` clear in the cycle in which the account has a fault.
+
 Coverage
 --------
 
@@ -1066,9 +1262,7 @@ Not yet covered
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket;
-* a second ``MC_CMD`` for a scope that is still requested, which restarts
-  it, an ``MC_CMD`` written while a table command is busy, and a kill
-  cleared through the kill registers while its scope is requested;
+* a kill cleared through the kill registers while its scope is requested;
 * an order of a requested scope whose generated cancel finds the age queue
   full (age entry lost), and a write of 0 to ``AGE_TIMEOUT`` while a
   generated cancel waits;
@@ -1084,8 +1278,10 @@ The following are not exercised by any top-level test:
   is found, and a feedback frame whose session entry is uncorrectable, whose
   outcome the specification does not give;
 * a full-bucket reject on the intermediate and maximum builds;
-* session reset and host writes to live tables while traffic is in flight
-  (the model treats them as taking effect at their write cycle);
+* session reset while traffic is in flight, and host writes to live tables
+  other than the inbound sequence and exposure entries of
+  ``host_write_order_sweep`` (the model treats them as taking effect at
+  their write cycle);
 * a swap while messages are in flight on the maximum build.
 * a double-bit error in a position key word found by the scrubber, whose
   owner is unknown;
@@ -1101,6 +1297,19 @@ Known failures
 Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in its pytest entry, and are listed in
 the known issues of the README. No test in ``dv/top/test_top.py`` fails.
+
+Two tests of ``dv/top/test_meeting.py`` fail by one cycle:
+
+* ``command_busy_last_cycle``: a ``TBL_CMD``, ``RECOVER_CMD`` or
+  ``SESSION_RESET`` written in the last cycle in which ``TBL_STATUS`` reads
+  busy is accepted and takes effect, with no ``pslverr``. On the minimum
+  build that cycle is 7 cycles after the ``TBL_CMD`` write of a shadow
+  instrument write, and 1,035 cycles after that of a swap. Every earlier
+  write is refused;
+* ``mass_cancel_restart_before_boundary``: an ``MC_CMD`` for a pending
+  scope written in the cycle before a pass boundary is done a pass later
+  than the specification gives, as if it had been written after the
+  boundary. Restarts two or more cycles earlier are done on time.
 
 Two earlier failures were settled in the specification rather than the
 design. A cancel-ack now carries a kind byte, because the protocol model
