@@ -850,7 +850,7 @@ address, entry or resource. The table lists each such rule with the section
 of the interface specification that states it and the test that drives the
 two requests across the cycles where the outcome changes. The tests of
 ``dv/top/test_meeting.py`` run on the minimum build and take about a minute
-with two pytest workers.
+and a half with two pytest workers.
 
 .. list-table::
    :header-rows: 1
@@ -867,9 +867,9 @@ with two pytest workers.
        its key
      - Requests that meet, Order-key placement
      - ``duplicate_in_pipeline``
-   * - Two orders on one session's token bucket
+   * - Two or three orders on one session's token bucket
      - Throttle
-     - ``line_rate_random``, without a timing sweep
+     - ``throttle_pair_spacing``
    * - A fill increase and an order on one account
      - State sampled by a message (fill increases)
      - ``fill_order_sweep``
@@ -919,7 +919,10 @@ with two pytest workers.
      - ``mass_cancel_many_scopes``
    * - Snapshot and restore against fills on the entry
      - Snapshot and restore
-     - ``ecc_double_exposure``
+     - ``snapshot_fill_sweep``, ``ecc_double_exposure``
+   * - A write of 0 to ``AGE_TIMEOUT`` and a request reaching its timeout
+     - Registers, Mass cancel
+     - ``age_off_sweep``
    * - ``ERRLOG_POP`` against a new fault, with the log not full
      - Registers
      - ``errlog_pop_sweep``
@@ -944,12 +947,25 @@ with two pytest workers.
        apart, on nine accounts whose credit limit fits only one and nine
        whose maximum long quantity fits only one. The second must get
        credit (0x18) or position (0x19) at every spacing
+   * - ``throttle_pair_spacing[min]``
+     - Sessions with an interval of 30 cycles and a burst of 1 or 2. With a
+       burst of 1, two orders 20 to 40 cycles apart. With a burst of 2,
+       three orders, the second 8 cycles after the first and the third 20
+       to 40 cycles after it. The last order must pass the throttle at 30
+       cycles and above and be rejected with throttle (0x0D) below
    * - ``release_order_sweep[min]``
      - A resting sell of 100,000 notional on each of 14 accounts with a
        sell limit of 150,000, cancelled by the exchange (cancel-ack kind 0)
        while a sell of 60,000 arrives with ``c0 − fL`` from −9 to 17. The
        order gets credit at −2 and below and is forwarded at 14 and above.
        The model accepts either outcome in between
+   * - ``snapshot_fill_sweep[min]``
+     - A resting buy of 1,000 at 100 on each of 34 accounts, and a fill of
+       10 at 100 whose last beat is from 24 cycles before to 24 after the
+       ``TBL_CMD`` write of a snapshot of the account's exposure entry, or
+       of the restore that follows it. The host restores the words it read,
+       so the entry must hold an open buy of 99,000 and an executed buy of
+       1,000 in every trial. The test checks its own outcomes
    * - ``command_busy_sweep[min]``
      - The busy cycles of a shadow instrument write are read from
        ``TBL_STATUS`` every cycle. A shadow session write, a global recovery
@@ -1010,6 +1026,13 @@ with two pytest workers.
    * - ``two_faults_one_frame[min]``
      - A fill that is both a sequence gap and names no order. Both faults
        must be logged and ``CNT_FAULTS`` must rise by two
+   * - ``age_off_sweep[min]``
+     - ``AGE_TIMEOUT`` of 400 and an unanswered new order on its own
+       account, then a write of 0 from 40 cycles before to 40 after the
+       order's ``c16`` + 400, and of 400 again 40 cycles later. A request
+       dropped two or more cycles before its timeout must never expire, and
+       one whose timeout came two or more cycles before the write must be
+       logged once as expired (0x07). The test checks its own outcomes
    * - ``reset_first_access[min]``
      - Reset of a quiet gate, then reset with a session kill, a pending
        mass cancel, a log entry, a busy swap and frames in flight. After

@@ -3,19 +3,17 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from harness import Account, Instrument, TestbenchError, bring_up, standard_config
+from harness import Account, Instrument, Session, TestbenchError, bring_up, standard_config
 from model import messages as msg
 from traffic import Client, Exchange, ExchangeOrder
 
 IRQ_FAULT = 1 << 0
 IRQ_MASS_CANCEL = 1 << 3
-IRQ_INIT = 1 << 4
 CAUSE_SEQUENCE_GAP = 0x03
 CAUSE_UNMATCHED = 0x04
 CAUSE_EXPIRED = 0x07
 CAUSE_MALFORMED_FEEDBACK = 0x0B
 EXPIRY_TIMEOUT = 400
-TABLE_NONE = 15
 
 RELEASE_OFFSETS = range(-9, 19, 2)
 BUSY_KINDS = ("table write", "recover clear", "session reset")
@@ -25,23 +23,27 @@ RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
 FAULT_OFFSETS = range(-3, 4)
 PAIR_SPACINGS = range(8, 26, 2)
+THROTTLE_INTERVAL = 30
+THROTTLE_SPACINGS = range(20, 42, 2)
+SNAPSHOT_OFFSETS = list(range(-24, 25, 3))
+AGE_OFF_OFFSETS = (-40, -4, -3, -2, -1, 0, 1, 2, 3, 4, 40)
 
 
 def even(cycle):
     return cycle + (cycle & 1)
 
 
-def outcome(tb, message, since=-1):
+def outcome(tb, message):
     """Reason code of a request's reject, "forward", or None while it has no outcome."""
     for frame in tb.epoch.outputs["m_client"]:
         data = frame.data
-        if frame.first > since and data[2] == msg.REJECT and msg.decode(data).session == message.session \
+        if data[2] == msg.REJECT and msg.decode(data).session == message.session \
                 and msg.field_u32(data, 24) == message.seq:
             return data[21]
     for frame in tb.epoch.outputs["m_exch"]:
         sent = msg.decode(frame.data)
-        if frame.first > since and not frame.generated \
-                and (sent.type, sent.session, sent.clord) == (message.type, message.session, message.clord):
+        if not frame.generated and (sent.type, sent.session, sent.clord) == (message.type, message.session,
+                                                                             message.clord):
             return "forward"
     return None
 
@@ -82,17 +84,6 @@ async def apb_raw(tb, address, value=None, cycle=None):
     if record is None or record.addr != address:
         raise TestbenchError(f"APB transfer to 0x{address:04x} not seen in cycle {done}")
     return done, record.data, record.slverr
-
-
-async def watch_irq(tb, rises, stop):
-    """Record every cycle in which the irq pin goes from low to high."""
-    previous = int(tb.dut.irq.value)
-    while not stop["done"]:
-        await RisingEdge(tb.dut.clk)
-        pin = int(tb.dut.irq.value)
-        if pin and not previous:
-            rises.append(tb.cycle + 1)
-        previous = pin
 
 
 def check_monitor(tb):
@@ -909,3 +900,138 @@ async def swap_busy_write(dut):
             f"shadow write {distance} cycles after the swap: pslverr {refused}, kept {kept}, busy {expected}")
     await tb.read_state(config)
     tb.finish()
+
+
+@cocotb.test()
+async def throttle_pair_spacing(dut):
+    spacings = list(THROTTLE_SPACINGS)
+    config = standard_config(sessions=2 * len(spacings), sessions_per_account=1, instruments=2)
+    for trial in range(len(spacings)):
+        config.sessions[trial] = Session(account=trial, burst=1, interval=THROTTLE_INTERVAL)
+        config.sessions[len(spacings) + trial] = Session(account=len(spacings) + trial, burst=2,
+                                                         interval=THROTTLE_INTERVAL)
+    tb = await bring_up(dut, config, seed=212)
+    client = Client(tb, tb.rng)
+
+    # Send two orders at each spacing on a burst of 1, and three on a burst of 2 with the second 8 cycles in
+    trials = []
+    for burst, base in ((1, 0), (2, len(spacings))):
+        for trial, spacing in enumerate(spacings):
+            session = base + trial
+            c0 = even(tb.cycle + 20)
+            times = [0, 8, spacing] if burst == 2 else [0, spacing]
+            sent = []
+            for offset in times:
+                sent.append(await client.send_at(client.new(session, 1, msg.BUY, 100, 1), c0 + offset))
+            trials.append((burst, spacing, sent))
+            await tb.cycles(THROTTLE_INTERVAL + 40)
+    await tb.drain()
+
+    # The last order passes only when the first order's TAT has come
+    for burst, spacing, sent in trials:
+        results = [outcome(tb, message) for message in sent]
+        expected = ["forward"] * (len(sent) - 1) + ["forward" if spacing >= THROTTLE_INTERVAL else msg.THROTTLE]
+        assert results == expected, f"burst {burst}, last order {spacing} cycles after the first: {results}"
+    tb.log.info("throttle boundary at %d cycles held for bursts 1 and 2 over spacings %d to %d",
+                THROTTLE_INTERVAL, spacings[0], spacings[-1])
+    await tb.read_state(config)
+    tb.finish()
+
+
+async def snapshot_restore_trial(tb, account, cycles):
+    """Snapshot an exposure entry and restore it as read, each command completing in its given cycle."""
+    await tb.set_window(account, 0)
+    snapshot, _, _ = await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_SNAPSHOT, msg.TBL_EXPOSURE),
+                                   cycle=cycles["snapshot"])
+    status = await tb.wait_idle()
+    words = [await tb.read(msg.REG_TBL_DATA + 4 * word) for word in range(8)]
+    for word, value in enumerate(words):
+        await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+    tb.tbl_data = list(words)
+    restore, _, _ = await apb_raw(tb, msg.REG_TBL_CMD, msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE),
+                                  cycle=cycles["restore"])
+    restored = await tb.wait_idle()
+    return snapshot, restore, status, restored
+
+
+@cocotb.test()
+async def snapshot_fill_sweep(dut):
+    offsets = list(SNAPSHOT_OFFSETS)
+    config = standard_config(sessions=2 * len(offsets), sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=213)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Rest a buy of 1,000 at 100 on every account
+    books = [ExchangeOrder(client.send(client.new(session, 1, msg.BUY, 100, 1000)))
+             for session in range(2 * len(offsets))]
+    await tb.drain()
+    for book in books:
+        exchange.send(exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW))
+    await tb.drain()
+
+    # Fill 10 at 100 across the snapshot, then across the restore
+    failures = []
+    reached = {"snapshot": [], "restore": []}
+    for trial, session in enumerate(range(2 * len(offsets))):
+        command = "snapshot" if trial < len(offsets) else "restore"
+        distance = offsets[trial % len(offsets)]
+        account = config.sessions[session].account
+        fill = exchange.feedback(msg.FILL, books[session], price=100, quantity=10)
+        start = even(tb.cycle + 200)
+        if command == "snapshot":
+            cycles = {"snapshot": start + 7 + distance, "restore": start + 200}
+        else:
+            cycles = {"snapshot": start - 120, "restore": start + 7 + distance}
+        sending = cocotb.start_soon(tb.send_feedback_at(fill.encode(), start))
+        snapshot, restore, status, restored = await snapshot_restore_trial(tb, account, cycles)
+        await sending
+        await tb.drain()
+        last_beat = next(f.last for f in tb.epoch.feedback if f.first == start)
+        reached[command].append((snapshot if command == "snapshot" else restore) - last_beat)
+        status_read, words = await tb.table_read(msg.TBL_EXPOSURE, account)
+        open_buy = words[0] | words[1] << 32
+        executed_buy = words[4] | words[5] << 32
+        if (status, restored, open_buy, executed_buy) != (msg.STATUS_OK, msg.STATUS_OK, 99_000, 1_000):
+            failures.append(f"{command} {reached[command][-1]} cycles after the fill's fL: status {status} and "
+                            f"{restored}, open buy {open_buy}, executed buy {executed_buy}")
+    tb.log.info("command minus fL reached: %s", reached)
+    for command in reached:
+        assert sorted(reached[command]) == offsets, f"{command} offsets reached {reached[command]}"
+    check_monitor(tb)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+@cocotb.test()
+async def age_off_sweep(dut):
+    config = standard_config(sessions=len(AGE_OFF_OFFSETS) + 2, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=214)
+    client = Client(tb, tb.rng)
+    offset = await counter_offset(tb)
+    await tb.write(msg.REG_AGE_TIMEOUT, EXPIRY_TIMEOUT)
+
+    # Write 0 to AGE_TIMEOUT at each distance from c16 plus the timeout, then time requests again
+    results = []
+    for trial, distance in enumerate(AGE_OFF_OFFSETS):
+        session = 2 + trial
+        c0 = even(tb.cycle + 40)
+        await client.send_at(client.new(session, 1, msg.BUY, 100, 5), c0)
+        expiry = c0 + 16 + EXPIRY_TIMEOUT
+        written, _, _ = await apb_raw(tb, msg.REG_AGE_TIMEOUT, 0, cycle=expiry + distance)
+        await tb.cycles(40)
+        await tb.write(msg.REG_AGE_TIMEOUT, EXPIRY_TIMEOUT)
+        await tb.cycles(EXPIRY_TIMEOUT + 200)
+        entries = await read_log(tb)
+        results.append((written - expiry, [(e[0], e[1]) for e in entries]))
+        tb.log.info("write of 0 at c16 + %d %+d: log %s at %s cycles after c16", EXPIRY_TIMEOUT, written - expiry,
+                    [(e[0], e[1]) for e in entries], [e[3] - offset - c0 - 16 for e in entries])
+    await tb.write(msg.REG_AGE_TIMEOUT, 0)
+
+    # A request dropped by the write never expires, and one that expired first is logged once
+    for (distance, entries), session in zip(results, range(2, 2 + len(results))):
+        account = config.sessions[session].account
+        if distance <= -2:
+            assert not entries, f"write of 0 {-distance} cycles before the expiry: log {entries}"
+        elif distance >= 2:
+            assert entries == [(CAUSE_EXPIRED, account)], f"write of 0 {distance} cycles after the expiry: {entries}"
+    check_monitor(tb)

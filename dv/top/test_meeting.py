@@ -20,7 +20,9 @@ SIZES = {
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
     ("meeting_tests", "account_pair_spacing", "min", None),
+    ("meeting_tests", "throttle_pair_spacing", "min", None),
     ("meeting_tests", "release_order_sweep", "min", None),
+    ("meeting_tests", "snapshot_fill_sweep", "min", None),
     ("meeting_tests", "command_busy_sweep", "min", None),
     ("meeting_tests", "swap_busy_write", "min", None),
     ("meeting_tests", "command_busy_last_cycle", "min",
@@ -34,6 +36,7 @@ CASES = [
     ("meeting_tests", "reset_first_access", "min", None),
     ("meeting_tests", "two_faults_one_cycle", "min", None),
     ("meeting_tests", "two_faults_one_frame", "min", None),
+    ("meeting_tests", "age_off_sweep", "min", None),
 ]
 
 
