@@ -929,6 +929,9 @@ and a half with two pytest workers.
    * - An ``IRQ_STATUS`` clear against a new event
      - Registers
      - ``irq_clear_sweep``
+   * - A fault and the ``RECOVER_CMD`` arm of its scope
+     - Recovery
+     - ``recover_arm_sweep``
    * - A table command written during the init sweep
      - Reset and initialization
      - ``reset_first_access``
@@ -1033,6 +1036,12 @@ and a half with two pytest workers.
        dropped two or more cycles before its timeout must never expire, and
        one whose timeout came two or more cycles before the write must be
        logged once as expired (0x07). The test checks its own outcomes
+   * - ``recover_arm_sweep[min]``
+     - A global ``RECOVER_CMD`` arm written from 4 cycles before to 4 after
+       the log time of a malformed feedback frame, then a clear. The clear
+       must be refused when the fault came two or more cycles after the arm
+       and accepted when it came two or more cycles before. The test checks
+       its own outcomes
    * - ``reset_first_access[min]``
      - Reset of a quiet gate, then reset with a session kill, a pending
        mass cancel, a log entry, a busy swap and frames in flight. After
@@ -1059,7 +1068,9 @@ what the gate does in these cases and check nothing more:
 * an ``IRQ_STATUS`` clear in the cycle in which the bit is set again
   (``irq_clear_sweep`` reads the bit set);
 * an ``ERRLOG_POP`` in the cycle in which a fault arrives at a full log;
-* a ``RECOVER_CMD`` clear in the cycle in which the account has a fault.
+* a fault in the cycle of the ``RECOVER_CMD`` arm or clear of its scope
+  (``recover_arm_sweep`` finds a fault logged in the arm's cycle counted as
+  before the arm).
 
 Coverage
 --------

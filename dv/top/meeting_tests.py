@@ -27,6 +27,7 @@ THROTTLE_INTERVAL = 30
 THROTTLE_SPACINGS = range(20, 42, 2)
 SNAPSHOT_OFFSETS = list(range(-24, 25, 3))
 AGE_OFF_OFFSETS = (-40, -4, -3, -2, -1, 0, 1, 2, 3, 4, 40)
+RECOVER_OFFSETS = range(-4, 5)
 
 
 def even(cycle):
@@ -1034,4 +1035,48 @@ async def age_off_sweep(dut):
             assert not entries, f"write of 0 {-distance} cycles before the expiry: log {entries}"
         elif distance >= 2:
             assert entries == [(CAUSE_EXPIRED, account)], f"write of 0 {distance} cycles after the expiry: {entries}"
+    check_monitor(tb)
+
+
+@cocotb.test()
+async def recover_arm_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=215)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+    offset = await counter_offset(tb)
+
+    # Find the lag from a malformed frame's last beat to its log time
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    lag = (await read_log(tb))[0][3] - offset - faults.last_beat(start)
+    await recover_global(tb)
+
+    # Arm the global recovery at each distance from a new global fault, then clear it
+    results = []
+    for distance in RECOVER_OFFSETS:
+        start = even(tb.cycle + 40)
+        logged = start + 7 + lag
+        sending = cocotb.start_soon(faults.send_at(start))
+        armed, _, _ = await apb_raw(tb, msg.REG_RECOVER_CMD, msg.RECOVER_ARM | 1 << 2, cycle=logged - distance)
+        await sending
+        await tb.cycles(60)
+        await tb.write(msg.REG_RECOVER_CMD, msg.RECOVER_CLEAR | 1 << 2)
+        refused = await tb.read(msg.REG_RECOVER_STATUS) & 1
+        entries = await read_log(tb)
+        results.append((entries[0][3] - offset - armed, refused))
+        if refused:
+            await recover_global(tb)
+    tb.log.info("fault log time minus arm cycle, and the clear refused: %s", results)
+
+    # A fault after the arm refuses the clear, and one before it does not
+    assert sorted(r[0] for r in results) == sorted(RECOVER_OFFSETS), f"offsets reached {results}"
+    for distance, refused in results:
+        if distance >= 2:
+            assert refused, f"fault {distance} cycles after the arm did not refuse the clear"
+        elif distance <= -2:
+            assert not refused, f"fault {-distance} cycles before the arm refused the clear"
     check_monitor(tb)

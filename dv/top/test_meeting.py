@@ -37,6 +37,7 @@ CASES = [
     ("meeting_tests", "two_faults_one_cycle", "min", None),
     ("meeting_tests", "two_faults_one_frame", "min", None),
     ("meeting_tests", "age_off_sweep", "min", None),
+    ("meeting_tests", "recover_arm_sweep", "min", None),
 ]
 
 
