@@ -845,10 +845,10 @@ way.
 Requests that meet
 ------------------
 
-The specification gives an outcome wherever two requests can meet on one
-address, entry or resource. The table lists each such rule with the section
-of the interface specification that states it and the test that drives the
-two requests across the cycles where the outcome changes. The tests of
+Two requests can meet on one address, entry or resource in many places.
+The table lists each rule that the interface specification gives for such a
+meeting, with the section that states it and the test that drives the two
+requests across the cycles where the outcome changes. The tests of
 ``dv/top/test_meeting.py`` run on the minimum build and take about a minute
 and a half with two pytest workers.
 
@@ -1053,8 +1053,8 @@ and a half with two pytest workers.
        fault, overflow and mass-cancel interrupt bits must read clear.
        Orders of the killed and cancelled sessions are then forwarded
 
-The specification states no outcome for the meetings below. The tests log
-what the gate does in these cases and check nothing more:
+The specification states no outcome for the meetings below. Where a test
+reaches one of them, it logs what the gate does and checks nothing more:
 
 * a counter read in the cycle in which the counter counts (the scoreboard
   reads counters only when no traffic is in flight);
