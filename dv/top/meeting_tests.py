@@ -237,6 +237,9 @@ async def run_command_busy(dut, strict):
                     client.send(client.new(session, 1, msg.BUY, 100, 1))
                     await tb.drain()
             results.append((kind, done - written, refused, took))
+            if done - written == last_busy and not refused:
+                tb.log.info("%s written in cycle %d, the last busy cycle of a command written in cycle %d, "
+                            "was accepted", kind, done, written)
 
     # Compare pslverr and effect with the measured busy cycles
     for kind in BUSY_KINDS:
@@ -490,7 +493,7 @@ async def run_mass_cancel_restart(dut, strict):
         before = [cycle for cycle, value in reads if cycle < edge - 1 and not value >> session & 1]
         after = [cycle for cycle, value in reads if cycle >= edge - 1 and cycle <= edge + 40 and value >> session & 1]
         assert not before and not after, (
-            f"session {session} restarted {delta} cycles from a boundary: clear in {before[:3]}, "
+            f"session {session} restarted {delta} cycles from a boundary's interrupt: clear in {before[:3]}, "
             f"still set in {after[:3]}, expected done in cycle {edge - 1}"
         )
     await tb.read_state(config)
