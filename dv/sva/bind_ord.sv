@@ -98,6 +98,15 @@ bind ptr_ord ptr_ord_walk_checker #(
     .expire_mark(u_pipe.x2_active && u_pipe.x2_op == 3'd7 && u_pipe.u_update.expire_match)
 );
 
+bind ptr_ord ptr_ord_issue_props u_ptr_ord_issue_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .issue_valid (issue_valid),
+    .issue_op    (issue_op),
+    .host_issue  (host_issue),
+    .expire_issue(expire_issue)
+);
+
 bind ptr_ord_age ptr_ord_age_checker #(
     .NUM_ORDERS(NUM_ORDERS),
     .AGE_PTR_W (AGE_PTR_W),

@@ -640,4 +640,37 @@ module ptr_free_props #(
 
 endmodule
 
+// Data slot grants of the host ops and expiries of ptr_ord. Every op but an
+// expiry carries the slot of ptr_ord_host as its expected slot, so these
+// grants bound the cycles in which that slot can reach the pipeline.
+module ptr_ord_issue_props (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       issue_valid,
+    input logic [2:0] issue_op,
+    input logic       host_issue,
+    input logic       expire_issue
+);
+
+  localparam logic [2:0] OP_HOST_READ = 3'd2;
+  localparam logic [2:0] OP_HOST_CHECK = 3'd3;
+  localparam logic [2:0] OP_HOST_DELETE = 3'd4;
+  localparam logic [2:0] OP_HOST_CLEAR = 3'd6;
+  localparam logic [2:0] OP_EXPIRE = 3'd7;
+
+  logic host_op;
+
+  assign host_op = (issue_op == OP_HOST_READ) || (issue_op == OP_HOST_CHECK) || (issue_op == OP_HOST_DELETE) ||
+      (issue_op == OP_HOST_CLEAR);
+
+  // Check that every host op issues on the data slot grant
+  host_op_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && host_op) || host_issue);
+
+  // Check that an expiry issues only on its own grant
+  expire_op_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && (issue_op == OP_EXPIRE)) || expire_issue);
+
+endmodule
+
 /* verilator lint_on DECLFILENAME */
