@@ -929,7 +929,12 @@ same modules to ``ptr_ingress``, ``ptr_chk``, ``ptr_egress``,
 unit. The eqy harness of ``ptr_ord_host`` also compares the op, slot, way
 and buckets of a host command only in the cycles in which ``ptr_ord`` grants
 the command the key port or the data slot, because ``ptr_ord`` uses them in
-no other cycle.
+no other cycle. The ``ptr_host_slot`` tasks prove this for the slot, which
+``ptr_ord_pipe`` also receives as the expected slot of every op but an
+expiry. The bind files attach the property module of ``issue`` to ``ptr_ord``
+in every simulation. The property of ``ptr_host_slot prove`` compares two
+copies of the pipeline, so it has no form as an assertion on one
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -966,10 +971,20 @@ no other cycle.
      - smtbmc bitwuzla, 40 cycles
      - No slot handed out while in use, no freed slot refused, every slot
        free, in use or reported lost
+   * - ``ptr_host_slot prove``
+     - smtbmc bitwuzla, k-induction at depth 2
+     - Two copies of ``ptr_ord_pipe`` (2 orders) on the same inputs, whose
+       expected slots differ in every op but a host delete, a clear way and
+       an expiry, have equal outputs
+   * - ``ptr_host_slot issue``
+     - smtbmc bitwuzla, k-induction at depth 2
+     - In ``ptr_ord`` (16 orders, RAM macros as black boxes) every host op
+       issues on the data slot grant and every expiry on its own grant
    * - ``cover`` of each harness
-     - smtbmc yices, 24 to 60 cycles
-     - The harness reaches full streams, generated cancels, forwarding and
-       a full free list
+     - smtbmc yices, 12 to 60 cycles
+     - The harness reaches full streams, generated cancels, forwarding, a
+       full free list, and a host delete, a lost way of a clear and an
+       expiry acting on their expected slot
 
 Each process of a task may use 900 s of CPU time (``FORMAL_CPU_LIMIT``), so
 a verdict does not depend on the number of cores. Two tasks run at once

@@ -5,10 +5,10 @@
 # as ptr_ctl does, so the copies differ only in idle cycles, when ptr_ord
 # grants the host nothing. The harness grants only what is asked for and
 # compares the op, slot, way and buckets only in grant cycles. ptr_ord also
-# keeps the slot as the expected slot of every op, but reads it only in the
-# host delete and clear way ops, which issue on a grant. NUM_ORDERS = 16 is
-# the smallest table that elaborates. No other row of dv/mutants.tsv lies
-# in this scope, so the run has no control mutant.
+# passes the slot as the expected slot of every op but an expiry, and the
+# ptr_host_slot proof shows that only ops issued on a grant act on it.
+# NUM_ORDERS = 16 is the smallest table that elaborates. No other row of
+# dv/mutants.tsv lies in this scope, so the run has no control mutant.
 [gold]
 read_slang --top ptr_ord_host_eqy -G NUM_ORDERS=16 -G SESSION_W=1 -G INSTR_W=1 -I gold gold/ptr_ord_hash.v gold/ptr_ord_host.v ptr_ord_host_eqy.v
 prep -top ptr_ord_host_eqy

@@ -148,8 +148,8 @@ module ptr_ord_host_eqy #(
 
   // Compare the request fields only where ptr_ord reads them. It takes the
   // op, slot, way and buckets only with a grant. It also writes issue_slot
-  // into the expected-slot field of every op in its pipe, but reads that
-  // field only in host delete and clear way ops, which issue on a grant.
+  // into the expected-slot field of every op in its pipe, but only ops
+  // issued on a grant act on that field, as the ptr_host_slot proof shows.
   always @(posedge clk) begin
     if (grant) begin
       issue_read_reg <= unit_issue_read;
