@@ -84,7 +84,7 @@ and `make formal` side by side:
 | `make elab` | Yosys reads the whole design and finds no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Every unit and top-level cocotb test, with the bound assertions and formal properties on, on models built with line, branch and user coverage. It fails below 90% of the lines or branches of `rtl/`, on an exclusion in `dv/coverage_exclusions.tsv` that matches nothing, and on a cover property that was never hit |
 | `make mutants` | Applies each enabled row of `dv/mutants.tsv` (deliberate test bugs) to a copy of `rtl/` and runs its test, which must fail |
-| `make formal` | SymbiYosys proofs of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline and the free-slot list at small sizes, and the eqy proofs of the equivalent mutants |
+| `make formal` | SymbiYosys proofs of `ptr_chk`, `ptr_ingress`, `ptr_egress`, the exposure pipeline, the free-slot list and the expected slot of the order pipeline at small sizes, and the eqy proofs of the equivalent mutants |
 
 The three long targets share one make jobserver with a slot per core that
 `nproc` reports (`JOBS` sets another number), and every test, mutant, proof
@@ -119,7 +119,7 @@ Other targets run outside CI:
 | Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
-| Formal proofs | Pass | 13 SymbiYosys tasks pass: 6 unbounded, egress order and timing bounded at 48 and 72 cycles, the free list at 40, exposure by k-induction at depth 4, covers at 24 to 60 | `make formal` |
+| Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on this revision (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
 | Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps | `make cells` |
@@ -415,11 +415,18 @@ because those stripes meet other M6 stripes.
   quantity is above its total, which the order table never holds (the
   `mres_open_within_total` assertion checks that in every simulation). The
   proof of row 1 covers `ptr_ord_host` alone, and its harness compares the
-  op, slot, way and buckets of a host command only in the cycles `ptr_ord`
-  grants it the key port or the data slot. It rests on a fact that it does
-  not check. `ptr_ord_pipe` keeps that slot as the expected slot of every
-  op, but reads it only in host delete and clear way ops, which issue on a
-  grant.
+  op, slot, way and buckets of a host command only in the cycles in which
+  `ptr_ord` grants it the key port or the data slot. `ptr_ord` also passes
+  that slot to `ptr_ord_pipe` in every cycle but an expiry issue, as the
+  expected slot of the op. The `ptr_host_slot` tasks of `make formal` prove
+  that the slot can change the pipeline's state and outputs only through an
+  op issued on a host grant. `prove` runs two copies of the pipeline whose
+  expected slots differ in every op but a host delete, a clear way and an
+  expiry, and finds their outputs equal. `issue` proves that `ptr_ord`
+  issues host ops only on the data slot grant and expiries only on their
+  own. The pipeline was proved with 2 orders, and `ptr_ord` with 16 orders
+  and its RAM macros as black boxes. That `ptr_ord` reads the op, way and
+  buckets only on a grant is seen in its RTL and is not proved.
 - On two cores CI spends most of its time building models. The build step
   of the coverage models took 57 of its 66 minutes, beside the mutants and
   the proofs, and every test waits until all the models are built. The
