@@ -81,6 +81,9 @@ endif
 # tightest flop allows only about 13 ps before setup suffers.
 export HOLD_SLACK_MARGIN = 10
 
+# Raise the buffer limit of hold repair in clock tree synthesis
+export PRE_CTS_TCL = $(PTR_ROOT)/syn/repair_limit.tcl
+
 # Repair hold after global routing with the guard bands of constraint.sdc at
 # the macro clock pins and the outputs, and write the constraints without them
 export PRE_GLOBAL_ROUTE_TCL = $(PTR_ROOT)/syn/grt_guard.tcl

@@ -7,6 +7,7 @@ if {[info exists ::ptr_guard_on]} {
   unset ::ptr_guard_on
   set ::env(PTR_HOLD_GUARD) 0
 } else {
+  source [file join [file dirname [info script]] repair_limit.tcl]
   set ::ptr_guard_on 1
   set ::env(PTR_HOLD_GUARD) 1
 }
