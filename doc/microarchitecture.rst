@@ -293,6 +293,12 @@ the order and the order-key tables); it holds it in a
 one-entry register, runs it through the table's pipeline at the lowest
 priority, and pulses ``host_rsp_valid`` with ``host_rsp_status`` and
 ``host_rsp_data``. ``ptr_ctl`` issues no other request until the response.
+``host_req_valid`` comes from a flop set by the ``TBL_CMD`` write, and every
+unit registers the request before it acts on it, so no host op reaches a
+table before two cycles after the write. ``ptr_ctl`` lowers its busy flop
+after the response and also refuses commands in the first cycle that it is
+low. APB read data is registered in the setup cycle, so a ``TBL_STATUS``
+read that completes in that cycle still returns busy.
 A swap is sent with the table code of any reference table and answered by
 ``ptr_ref``. A request for a table a unit does not own is ignored by it.
 

@@ -975,7 +975,7 @@ and a half with two pytest workers.
        clear without an arm and a session reset are then each written 2 to
        11 cycles after that command. Each must get ``pslverr`` and change
        nothing while ``TBL_STATUS`` reads busy, and take effect otherwise.
-       The last busy cycle is left out (see Known failures). ``MC_CMD``
+       The last busy cycle is left out. ``MC_CMD``
        written 2, 3 and 7 cycles after the command must be accepted and
        show its pending bit
    * - ``command_busy_last_cycle[min]``

@@ -164,6 +164,7 @@ module ptr_ctl #(
 
   // Host command
   reg cmd_busy_reg;
+  reg busy_shown_reg;
   reg host_valid_reg;
   reg [`PTR_TBL_W-1:0] host_table_reg;
   reg [`PTR_HOP_W-1:0] host_op_reg;
@@ -222,10 +223,12 @@ module ptr_ctl #(
 
   // Refuse commands while busy, and malformed mass cancels
   // A mass cancel never waits for a table command, because it only sets a
-  // kill and a request bit.
+  // kill and a request bit. A command is also refused in the first cycle
+  // that busy is low, because a TBL_STATUS read completing then still
+  // returns busy.
   wire mc_malformed;
   wire command_write = apb_write && (hit_tbl_cmd || hit_recover_cmd || hit_session_reset);
-  wire command_refused = (command_write && cmd_busy_reg) || mc_malformed;
+  wire command_refused = (command_write && (cmd_busy_reg || busy_shown_reg)) || mc_malformed;
   wire tbl_cmd_write = apb_write && hit_tbl_cmd && !command_refused;
   wire reset_write = apb_write && hit_session_reset && !command_refused;
   wire recover_write = apb_write && hit_recover_cmd && !command_refused;
@@ -282,6 +285,7 @@ module ptr_ctl #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_busy_reg <= 1'b0;
+      busy_shown_reg <= 1'b0;
       host_valid_reg <= 1'b0;
       host_table_reg <= `PTR_TBL_NONE;
       host_op_reg <= `PTR_HOP_NONE;
@@ -292,6 +296,7 @@ module ptr_ctl #(
       reset_status_reg <= `PTR_HST_OK;
       tbl_status_reg <= `PTR_HST_OK;
     end else begin
+      busy_shown_reg <= cmd_busy_reg;
       host_valid_reg <= 1'b0;
       if (tbl_cmd_write) begin
         if (command_start) begin
