@@ -355,16 +355,18 @@ whether or not they are pending. A poisoned entry that may hold an order
 clears every clean bit.
 
 X2 of the op on slot ``NUM_ORDERS`` − 1 ends a pass. Every scope whose
-request and clean bits are both set, and which that last op did not find
-open, is done and loses its request bit. Every scope still pending has its
+request and clean bits are both set, which that last op did not find open
+and which has no ``mc_valid`` in that cycle, is done and loses its request
+bit. Every scope still pending, including one whose ``mc_valid`` comes in
+the boundary cycle itself (an ``MC_CMD`` written the cycle before), has its
 clean bit set for the next pass. The first ops of the next pass may issue
-before this X2, but they reach their own X2 after it, so they see every
-scope the pass is counted for. A scope whose ``mc_valid`` comes in the
-boundary cycle itself is not counted for the new pass, because its clean
-bit is cleared. The kill of a scope stops orders at ``c15``, and an order
-accepted just before it is inserted at its ``c16``, no later than the cycle
-after the write, so it is in the table before any op of the scope's first
-pass reaches X2.
+before this X2, but they reach their own X2 two cycles after it at the
+earliest, when the request bit of such a scope is already set, so they see
+every scope the pass is counted for. A scope whose ``mc_valid`` comes after
+the boundary has its clean bit cleared and waits for the pass after. The
+kill of a scope stops orders at ``c15``, and an order accepted just before
+it is inserted at its ``c16``, no later than the cycle after the write, so
+it is in the table before any op of the scope's first pass reaches X2.
 
 The request bits go to ``ptr_ctl`` as ``mc_session_pending``,
 ``mc_account_pending`` and ``mc_global_pending``, which it reads like the

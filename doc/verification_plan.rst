@@ -995,7 +995,7 @@ and a half with two pytest workers.
        pending word is read every other cycle around both boundaries, and
        the pending bit must clear in the cycle after the boundary, which
        is two cycles before the interrupt. The restart written in the cycle
-       before the boundary is not checked (see Known failures)
+       before the boundary is not checked
    * - ``mass_cancel_restart_before_boundary[min]``
      - The same run with that restart checked
    * - ``host_write_order_sweep[min]``

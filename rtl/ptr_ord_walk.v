@@ -125,17 +125,20 @@ module ptr_ord_walk #(
   // The op on the last slot still belongs to the pass it ends, so its own
   // open order, or its poisoned entry, keeps its scopes from finishing.
   assign pass_end = walk_done && (done_slot_reg == LAST_SLOT);
-  assign done_session = (pass_end && !blind) ? (session_request_reg & session_clean_reg & ~open_session) : NONE;
-  assign done_account = (pass_end && !blind) ? (account_request_reg & account_clean_reg & ~open_account) : NONE;
-  assign done_global = pass_end && !blind && global_request_reg && global_clean_reg && !open_global;
+  assign done_session = (pass_end && !blind) ?
+      (session_request_reg & session_clean_reg & ~open_session & ~new_session) : NONE;
+  assign done_account = (pass_end && !blind) ?
+      (account_request_reg & account_clean_reg & ~open_account & ~new_account) : NONE;
+  assign done_global = pass_end && !blind && global_request_reg && global_clean_reg && !open_global && !new_global;
 
   assign session_request_next = (session_request_reg & ~done_session) | new_session;
   assign account_request_next = (account_request_reg & ~done_account) | new_account;
   assign global_request_next = (global_request_reg && !done_global) || new_global;
 
   // Hold requests and arm them at each pass boundary
-  // A scope requested in the boundary cycle is left unarmed, because ops of
-  // the new pass may already have looked it up without it.
+  // A scope requested in the boundary cycle is armed for the new pass and not
+  // finished by the old one. Its request bit is set before the first op of
+  // the new pass reaches X2, so that op still looks it up.
   always @(posedge clk) begin
     if (!rst_n) begin
       session_request_reg <= NONE;
@@ -152,9 +155,9 @@ module ptr_ord_walk #(
       account_request_reg <= account_request_next;
       global_request_reg <= global_request_next;
       if (pass_end) begin
-        session_clean_reg <= session_request_reg & ~done_session & ~new_session;
-        account_clean_reg <= account_request_reg & ~done_account & ~new_account;
-        global_clean_reg  <= global_request_reg && !done_global && !new_global;
+        session_clean_reg <= session_request_next;
+        account_clean_reg <= account_request_next;
+        global_clean_reg  <= global_request_next;
       end else if (blind) begin
         session_clean_reg <= NONE;
         account_clean_reg <= NONE;

@@ -369,17 +369,32 @@ module ptr_ord_walk_checker #(
   // A new request is never armed for the pass already running
   session_request_unarmed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mc_valid && mc_scope == `PTR_MC_SESSION |=> session_request[$past(mc_index)] &&
+      mc_valid && !pass_end && mc_scope == `PTR_MC_SESSION |=> session_request[$past(mc_index)] &&
       !session_clean[$past(mc_index)]);
 
   account_request_unarmed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mc_valid && mc_scope == `PTR_MC_ACCOUNT |=> account_request[$past(mc_index)] &&
+      mc_valid && !pass_end && mc_scope == `PTR_MC_ACCOUNT |=> account_request[$past(mc_index)] &&
       !account_clean[$past(mc_index)]);
 
   global_request_unarmed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mc_valid && mc_scope == `PTR_MC_GLOBAL |=> global_request && !global_clean);
+      mc_valid && !pass_end && mc_scope == `PTR_MC_GLOBAL |=> global_request && !global_clean);
+
+  // A request in the boundary cycle is armed for the new pass and not done
+  session_request_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && pass_end && mc_scope == `PTR_MC_SESSION |->
+      !done_session[mc_index] ##1 session_request[$past(mc_index)] && session_clean[$past(mc_index)]);
+
+  account_request_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && pass_end && mc_scope == `PTR_MC_ACCOUNT |->
+      !done_account[mc_index] ##1 account_request[$past(mc_index)] && account_clean[$past(mc_index)]);
+
+  global_request_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_valid && pass_end && mc_scope == `PTR_MC_GLOBAL |-> !done_global ##1 global_request && global_clean);
 
   // A generated cancel only for an order in a requested scope
   mark_in_scope :
