@@ -1332,18 +1332,12 @@ Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in its pytest entry, and are listed in
 the known issues of the README. No test in ``dv/top/test_top.py`` fails.
 
-Two tests of ``dv/top/test_meeting.py`` fail by one cycle:
-
-* ``command_busy_last_cycle``: a ``TBL_CMD``, ``RECOVER_CMD`` or
-  ``SESSION_RESET`` written in the last cycle in which ``TBL_STATUS`` reads
-  busy is accepted and takes effect, with no ``pslverr``. On the minimum
-  build that cycle is 7 cycles after the ``TBL_CMD`` write of a shadow
-  instrument write, and 1,035 cycles after that of a swap. Every earlier
-  write is refused;
-* ``mass_cancel_restart_before_boundary``: an ``MC_CMD`` for a pending
-  scope written in the cycle before a pass boundary is done a pass later
-  than the specification gives, as if it had been written after the
-  boundary. Restarts two or more cycles earlier are done on time.
+No test of ``dv/top/test_meeting.py`` fails. Two of its tests found
+one-cycle faults that were settled in the design. A ``TBL_CMD``,
+``RECOVER_CMD`` or ``SESSION_RESET`` written in the last cycle in which
+``TBL_STATUS`` reads busy was accepted, and is now refused. An ``MC_CMD``
+for a pending scope written in the cycle before a pass boundary was done a
+pass late, and now counts for the pass that starts at that boundary.
 
 Two earlier failures were settled in the specification rather than the
 design. A cancel-ack now carries a kind byte, because the protocol model

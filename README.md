@@ -460,12 +460,6 @@ because those stripes meet other M6 stripes.
   is checked when a request reaches the head but not scrubbed, because each
   word lives no longer than its request. Cell counts and layout figures
   above predate this change.
-- Two tests of requests that meet are expected failures, each by one
-  cycle. `command_busy_last_cycle`: a `TBL_CMD`, `RECOVER_CMD` or
-  `SESSION_RESET` written in the last cycle in which `TBL_STATUS` reads busy
-  is accepted without `pslverr`. `mass_cancel_restart_before_boundary`: an
-  `MC_CMD` for a pending scope written in the cycle before a pass boundary
-  is done a pass later than the specification gives.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
