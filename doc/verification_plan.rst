@@ -929,6 +929,15 @@ and a half with two pytest workers.
    * - An ``IRQ_STATUS`` clear against a new event
      - Registers
      - ``irq_clear_sweep``
+   * - ``ERRLOG_POP`` against a new fault with the log full
+     - Registers
+     - none
+   * - A counter read in the cycle in which the counter counts
+     - Registers
+     - none
+   * - A session reset and a message of that session in flight
+     - Sequence numbers
+     - none
    * - A fault and the ``RECOVER_CMD`` arm of its scope
      - Recovery
      - ``recover_arm_sweep``
@@ -1003,10 +1012,13 @@ and a half with two pytest workers.
        its account's exposure entry, with an order of that session at
        ``c0`` from 20 cycles before to 24 after the ``TBL_CMD`` write. An
        order whose first beat follows the first idle ``TBL_STATUS`` read
-       must see the new entry. Earlier orders may see either entry, but the
-       host value must never be lost: the next order on number 50 is
-       forwarded and the open buy notional is the host value, with or
-       without the order's reservation. The outcome may change only once
+       must see the new entry. An order with ``c0`` at or before the write
+       must be forwarded on its old number, and one with ``c0`` 10 or more
+       cycles before the write must leave the host value as the open buy
+       notional. Orders in between may see either entry, but the host value
+       must never be lost: the next order on number 50 is forwarded and the
+       open buy notional is the host value, with or without the order's
+       reservation. The outcome may change only once
        across the sweep. The model applies live host writes at their write
        cycle, so this test checks its own outcomes and does not replay the
        model
@@ -1017,8 +1029,9 @@ and a half with two pytest workers.
    * - ``irq_clear_sweep[min]``
      - ``IRQ_STATUS`` bit 0 cleared from 5 cycles before to 5 after the
        cycle in which a malformed feedback frame sets it, with the bit
-       clear beforehand. A set after the clear must stay, a set before it
-       must be cleared, and ``irq`` must follow the bit
+       clear beforehand. A set in the cycle of the clear or after it must
+       stay, a set before it must be cleared, and ``irq`` must follow the
+       bit
    * - ``two_faults_one_cycle[min]``
      - An expired request (``AGE_TIMEOUT`` 400 or 401) and a malformed
        feedback frame logged from 3 cycles apart to the same cycle, each
@@ -1039,9 +1052,9 @@ and a half with two pytest workers.
    * - ``recover_arm_sweep[min]``
      - A global ``RECOVER_CMD`` arm written from 4 cycles before to 4 after
        the log time of a malformed feedback frame, then a clear. The clear
-       must be refused when the fault came two or more cycles after the arm
-       and accepted when it came two or more cycles before. The test checks
-       its own outcomes
+       must be refused when the fault arrives in the cycle of the arm or
+       later, and accepted when it arrives before. The test checks its own
+       outcomes
    * - ``reset_first_access[min]``
      - Reset of a quiet gate, then reset with a session kill, a pending
        mass cancel, a log entry, a busy swap and frames in flight. After
@@ -1053,24 +1066,9 @@ and a half with two pytest workers.
        fault, overflow and mass-cancel interrupt bits must read clear.
        Orders of the killed and cancelled sessions are then forwarded
 
-The specification states no outcome for the meetings below. Where a test
-reaches one of them, it logs what the gate does and checks nothing more:
-
-* a counter read in the cycle in which the counter counts (the scoreboard
-  reads counters only when no traffic is in flight);
-* a session reset and a message of that session in flight, because the
-  host command rule names table writes, restores, invalidates and clear
-  ways only;
-* how early an order must arrive to be applied before a host write to its
-  entry. ``host_write_order_sweep`` found the order first up to a ``c0``
-  2 cycles after the write for the inbound sequence entry, and 10 cycles
-  before it for the exposure entry;
-* an ``IRQ_STATUS`` clear in the cycle in which the bit is set again
-  (``irq_clear_sweep`` reads the bit set);
-* an ``ERRLOG_POP`` in the cycle in which a fault arrives at a full log;
-* a fault in the cycle of the ``RECOVER_CMD`` arm or clear of its scope
-  (``recover_arm_sweep`` finds a fault logged in the arm's cycle counted as
-  before the arm).
+The rules for a full log, a counter read and a session reset in flight
+have no test. The scoreboard reads counters only when no traffic is in
+flight, and no test resets a session with traffic in flight.
 
 Coverage
 --------

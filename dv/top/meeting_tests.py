@@ -415,6 +415,7 @@ async def irq_clear_sweep(dut):
     stop["done"] = True
     tb.log.info("set edge minus clear edge, IRQ_STATUS bit 0 and pin: %s", results)
     assert {r[0] for r in results} == set(IRQ_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+    # A set in the cycle of the clear or later wins
     for reached, status, pin in results:
         assert pin == status, f"offset {reached}: irq pin {pin} with IRQ_STATUS bit 0 at {status}"
         if reached > 0:
@@ -422,7 +423,7 @@ async def irq_clear_sweep(dut):
         elif reached < 0:
             assert not status, f"clear {-reached} cycles after the fault left the bit set"
         else:
-            tb.log.info("set and clear in one cycle: bit 0 reads %d", status)
+            assert status, "fault logged in the cycle of the clear was lost"
 
     await tb.read_state(config)
     tb.finish()
@@ -563,6 +564,8 @@ async def host_write_order_sweep(dut):
             failures.append(f"sequence: order at offset {c0 - written} gave {first}")
         if c0 > idle and first != msg.BAD_SEQUENCE:
             failures.append(f"sequence: order {c0 - idle} cycles after the idle read gave {first}")
+        if c0 <= written and first != "forward":
+            failures.append(f"sequence: order at offset {c0 - written} gave {first}, expected forward")
         if second != "forward" or words[0] != host_number + 1:
             failures.append(f"sequence: order at offset {c0 - written} left the entry at {words[0]}, "
                             f"and the next order on {host_number} gave {second}")
@@ -581,6 +584,8 @@ async def host_write_order_sweep(dut):
         allowed = {host_open, host_open + order.price * order.quantity}
         if c0 > idle:
             allowed = {host_open + order.price * order.quantity}
+        elif c0 <= written - 10:
+            allowed = {host_open}
         if result != "forward" or open_buy not in allowed:
             failures.append(f"exposure: order at offset {c0 - written} gave {result} and left open buy "
                             f"{open_buy}, expected one of {sorted(allowed)}")
@@ -1075,11 +1080,14 @@ async def recover_arm_sweep(dut):
             await recover_global(tb)
     tb.log.info("fault log time minus arm cycle, and the clear refused: %s", results)
 
-    # A fault after the arm refuses the clear, and one before it does not
+    # Refuse the clear for a fault that arrives in the arm's cycle or later
+    # A CYCLE_LO read returns the counter of the cycle before it completes, so
+    # the log time converted with that offset names the cycle after the
+    # fault's arrival, and a fault in the arm's cycle shows at distance 1.
     assert sorted(r[0] for r in results) == sorted(RECOVER_OFFSETS), f"offsets reached {results}"
     for distance, refused in results:
-        if distance >= 2:
-            assert refused, f"fault {distance} cycles after the arm did not refuse the clear"
-        elif distance <= -2:
-            assert not refused, f"fault {-distance} cycles before the arm refused the clear"
+        if distance >= 1:
+            assert refused, f"fault arriving {distance - 1} cycles after the arm did not refuse the clear"
+        else:
+            assert not refused, f"fault arriving {1 - distance} cycles before the arm refused the clear"
     check_monitor(tb)
