@@ -931,7 +931,7 @@ and a half with two pytest workers.
      - ``irq_clear_sweep``
    * - ``ERRLOG_POP`` against a new fault with the log full
      - Registers
-     - none
+     - ``errlog_pop_full_sweep``
    * - A counter read in the cycle in which the counter counts
      - Registers
      - none
@@ -1026,6 +1026,13 @@ and a half with two pytest workers.
      - With one entry in the log, ``ERRLOG_POP`` written from 4 cycles
        before to 4 after a malformed feedback frame is logged. The log must
        then hold exactly the new entry, with its cause and time
+   * - ``errlog_pop_full_sweep[min]``
+     - With 16 entries in the log, ``ERRLOG_POP`` written from 4 cycles
+       before to 4 after one more malformed feedback frame arrives. The log
+       must keep the new fault, with 16 entries and no overflow, when the
+       pop completes in its arrival cycle or earlier, and otherwise drop it,
+       with 15 entries and ``CNT_LOG_OVERFLOW`` one higher. The test checks
+       its own outcomes
    * - ``irq_clear_sweep[min]``
      - ``IRQ_STATUS`` bit 0 cleared from 5 cycles before to 5 after the
        cycle in which a malformed feedback frame sets it, with the bit
@@ -1066,9 +1073,9 @@ and a half with two pytest workers.
        fault, overflow and mass-cancel interrupt bits must read clear.
        Orders of the killed and cancelled sessions are then forwarded
 
-The rules for a full log, a counter read and a session reset in flight
-have no test. The scoreboard reads counters only when no traffic is in
-flight, and no test resets a session with traffic in flight.
+The rules for a counter read and a session reset in flight have no test.
+The scoreboard reads counters only when no traffic is in flight, and no
+test resets a session with traffic in flight.
 
 Coverage
 --------

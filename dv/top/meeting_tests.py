@@ -18,6 +18,7 @@ EXPIRY_TIMEOUT = 400
 RELEASE_OFFSETS = range(-9, 19, 2)
 BUSY_KINDS = ("table write", "recover clear", "session reset")
 POP_OFFSETS = range(-4, 5)
+ERRLOG_DEPTH = 16
 IRQ_OFFSETS = range(-5, 6)
 RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
@@ -370,6 +371,63 @@ async def errlog_pop_sweep(dut):
 
     await tb.read_state(config)
     tb.finish()
+
+
+async def fill_log(tb, faults, depth):
+    """Send malformed frames until the error log holds depth entries."""
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    for _ in range(depth - held):
+        await faults.send_at(even(tb.cycle + 10))
+    await tb.cycles(60)
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    if held != depth:
+        raise TestbenchError(f"error log holds {held} entries, not {depth}")
+
+
+@cocotb.test()
+async def errlog_pop_full_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=216)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+    overflow_register = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_LOG_OVERFLOW")
+
+    # Find the lag from a malformed frame's last beat to its log time
+    offset = await counter_offset(tb)
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    _, _, time = await read_head(tb)
+    lag = time - offset - faults.last_beat(start)
+    tb.log.info("malformed feedback logged %d cycles after its last beat", lag)
+
+    # Pop a full log at each offset from the arrival of one more fault
+    results = []
+    for distance in POP_OFFSETS:
+        await fill_log(tb, faults, ERRLOG_DEPTH)
+        overflows = await tb.read(overflow_register)
+        start = even(tb.cycle + 40)
+        logged = start + 7 + lag
+        sending = cocotb.start_soon(faults.send_at(start))
+        popped, _, _ = await apb_raw(tb, msg.REG_ERRLOG_POP, 0, cycle=logged - distance)
+        await sending
+        await tb.cycles(60)
+        held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+        dropped = await tb.read(overflow_register) - overflows
+        results.append((logged - popped, held, dropped))
+        tb.log.info("log cycle minus pop cycle %+d: %d held, %d dropped", logged - popped, held, dropped)
+    assert {r[0] for r in results} == set(POP_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+
+    # Keep a fault that arrives in the pop's cycle or later, and drop one that arrived before
+    # The log time converted with the CYCLE_LO offset names the cycle after the
+    # fault's arrival, so a fault that arrives in the pop's cycle shows at distance 1.
+    for distance, held, dropped in results:
+        expected = (ERRLOG_DEPTH, 0) if distance >= 1 else (ERRLOG_DEPTH - 1, 1)
+        assert (held, dropped) == expected, (
+            f"pop at distance {distance}: {held} held and {dropped} dropped, expected {expected}")
+    check_monitor(tb)
 
 
 @cocotb.test()

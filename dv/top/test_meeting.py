@@ -27,6 +27,7 @@ CASES = [
     ("meeting_tests", "swap_busy_write", "min", None),
     ("meeting_tests", "command_busy_last_cycle", "min", None),
     ("meeting_tests", "errlog_pop_sweep", "min", None),
+    ("meeting_tests", "errlog_pop_full_sweep", "min", None),
     ("meeting_tests", "irq_clear_sweep", "min", None),
     ("meeting_tests", "mass_cancel_restart", "min", None),
     ("meeting_tests", "mass_cancel_restart_before_boundary", "min", None),
