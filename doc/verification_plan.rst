@@ -929,6 +929,15 @@ and a half with two pytest workers.
    * - An ``IRQ_STATUS`` clear against a new event
      - Registers
      - ``irq_clear_sweep``
+   * - ``ERRLOG_POP`` against a new fault with the log full
+     - Registers
+     - ``errlog_pop_full_sweep``
+   * - A counter read in the cycle in which the counter counts
+     - Registers
+     - none
+   * - A session reset and a message of that session in flight
+     - Sequence numbers
+     - none
    * - A fault and the ``RECOVER_CMD`` arm of its scope
      - Recovery
      - ``recover_arm_sweep``
@@ -975,7 +984,7 @@ and a half with two pytest workers.
        clear without an arm and a session reset are then each written 2 to
        11 cycles after that command. Each must get ``pslverr`` and change
        nothing while ``TBL_STATUS`` reads busy, and take effect otherwise.
-       The last busy cycle is left out (see Known failures). ``MC_CMD``
+       The last busy cycle is left out. ``MC_CMD``
        written 2, 3 and 7 cycles after the command must be accepted and
        show its pending bit
    * - ``command_busy_last_cycle[min]``
@@ -995,7 +1004,7 @@ and a half with two pytest workers.
        pending word is read every other cycle around both boundaries, and
        the pending bit must clear in the cycle after the boundary, which
        is two cycles before the interrupt. The restart written in the cycle
-       before the boundary is not checked (see Known failures)
+       before the boundary is not checked
    * - ``mass_cancel_restart_before_boundary[min]``
      - The same run with that restart checked
    * - ``host_write_order_sweep[min]``
@@ -1003,10 +1012,13 @@ and a half with two pytest workers.
        its account's exposure entry, with an order of that session at
        ``c0`` from 20 cycles before to 24 after the ``TBL_CMD`` write. An
        order whose first beat follows the first idle ``TBL_STATUS`` read
-       must see the new entry. Earlier orders may see either entry, but the
-       host value must never be lost: the next order on number 50 is
-       forwarded and the open buy notional is the host value, with or
-       without the order's reservation. The outcome may change only once
+       must see the new entry. An order with ``c0`` at or before the write
+       must be forwarded on its old number, and one with ``c0`` 10 or more
+       cycles before the write must leave the host value as the open buy
+       notional. Orders in between may see either entry, but the host value
+       must never be lost: the next order on number 50 is forwarded and the
+       open buy notional is the host value, with or without the order's
+       reservation. The outcome may change only once
        across the sweep. The model applies live host writes at their write
        cycle, so this test checks its own outcomes and does not replay the
        model
@@ -1014,11 +1026,19 @@ and a half with two pytest workers.
      - With one entry in the log, ``ERRLOG_POP`` written from 4 cycles
        before to 4 after a malformed feedback frame is logged. The log must
        then hold exactly the new entry, with its cause and time
+   * - ``errlog_pop_full_sweep[min]``
+     - With 16 entries in the log, ``ERRLOG_POP`` written from 4 cycles
+       before to 4 after one more malformed feedback frame arrives. The log
+       must keep the new fault, with 16 entries and no overflow, when the
+       pop completes in its arrival cycle or earlier, and otherwise drop it,
+       with 15 entries and ``CNT_LOG_OVERFLOW`` one higher. The test checks
+       its own outcomes
    * - ``irq_clear_sweep[min]``
      - ``IRQ_STATUS`` bit 0 cleared from 5 cycles before to 5 after the
        cycle in which a malformed feedback frame sets it, with the bit
-       clear beforehand. A set after the clear must stay, a set before it
-       must be cleared, and ``irq`` must follow the bit
+       clear beforehand. A set in the cycle of the clear or after it must
+       stay, a set before it must be cleared, and ``irq`` must follow the
+       bit
    * - ``two_faults_one_cycle[min]``
      - An expired request (``AGE_TIMEOUT`` 400 or 401) and a malformed
        feedback frame logged from 3 cycles apart to the same cycle, each
@@ -1039,9 +1059,9 @@ and a half with two pytest workers.
    * - ``recover_arm_sweep[min]``
      - A global ``RECOVER_CMD`` arm written from 4 cycles before to 4 after
        the log time of a malformed feedback frame, then a clear. The clear
-       must be refused when the fault came two or more cycles after the arm
-       and accepted when it came two or more cycles before. The test checks
-       its own outcomes
+       must be refused when the fault arrives in the cycle of the arm or
+       later, and accepted when it arrives before. The test checks its own
+       outcomes
    * - ``reset_first_access[min]``
      - Reset of a quiet gate, then reset with a session kill, a pending
        mass cancel, a log entry, a busy swap and frames in flight. After
@@ -1053,24 +1073,9 @@ and a half with two pytest workers.
        fault, overflow and mass-cancel interrupt bits must read clear.
        Orders of the killed and cancelled sessions are then forwarded
 
-The specification states no outcome for the meetings below. Where a test
-reaches one of them, it logs what the gate does and checks nothing more:
-
-* a counter read in the cycle in which the counter counts (the scoreboard
-  reads counters only when no traffic is in flight);
-* a session reset and a message of that session in flight, because the
-  host command rule names table writes, restores, invalidates and clear
-  ways only;
-* how early an order must arrive to be applied before a host write to its
-  entry. ``host_write_order_sweep`` found the order first up to a ``c0``
-  2 cycles after the write for the inbound sequence entry, and 10 cycles
-  before it for the exposure entry;
-* an ``IRQ_STATUS`` clear in the cycle in which the bit is set again
-  (``irq_clear_sweep`` reads the bit set);
-* an ``ERRLOG_POP`` in the cycle in which a fault arrives at a full log;
-* a fault in the cycle of the ``RECOVER_CMD`` arm or clear of its scope
-  (``recover_arm_sweep`` finds a fault logged in the arm's cycle counted as
-  before the arm).
+The rules for a counter read and a session reset in flight have no test.
+The scoreboard reads counters only when no traffic is in flight, and no
+test resets a session with traffic in flight.
 
 Coverage
 --------
@@ -1347,18 +1352,12 @@ Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in its pytest entry, and are listed in
 the known issues of the README. No test in ``dv/top/test_top.py`` fails.
 
-Two tests of ``dv/top/test_meeting.py`` fail by one cycle:
-
-* ``command_busy_last_cycle``: a ``TBL_CMD``, ``RECOVER_CMD`` or
-  ``SESSION_RESET`` written in the last cycle in which ``TBL_STATUS`` reads
-  busy is accepted and takes effect, with no ``pslverr``. On the minimum
-  build that cycle is 7 cycles after the ``TBL_CMD`` write of a shadow
-  instrument write, and 1,035 cycles after that of a swap. Every earlier
-  write is refused;
-* ``mass_cancel_restart_before_boundary``: an ``MC_CMD`` for a pending
-  scope written in the cycle before a pass boundary is done a pass later
-  than the specification gives, as if it had been written after the
-  boundary. Restarts two or more cycles earlier are done on time.
+No test of ``dv/top/test_meeting.py`` fails. Two of its tests found
+one-cycle faults that were settled in the design. A ``TBL_CMD``,
+``RECOVER_CMD`` or ``SESSION_RESET`` written in the last cycle in which
+``TBL_STATUS`` reads busy was accepted, and is now refused. An ``MC_CMD``
+for a pending scope written in the cycle before a pass boundary was done a
+pass late, and now counts for the pass that starts at that boundary.
 
 Two earlier failures were settled in the specification rather than the
 design. A cancel-ack now carries a kind byte, because the protocol model

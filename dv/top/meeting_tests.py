@@ -18,6 +18,7 @@ EXPIRY_TIMEOUT = 400
 RELEASE_OFFSETS = range(-9, 19, 2)
 BUSY_KINDS = ("table write", "recover clear", "session reset")
 POP_OFFSETS = range(-4, 5)
+ERRLOG_DEPTH = 16
 IRQ_OFFSETS = range(-5, 6)
 RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
@@ -372,6 +373,63 @@ async def errlog_pop_sweep(dut):
     tb.finish()
 
 
+async def fill_log(tb, faults, depth):
+    """Send malformed frames until the error log holds depth entries."""
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    for _ in range(depth - held):
+        await faults.send_at(even(tb.cycle + 10))
+    await tb.cycles(60)
+    held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+    if held != depth:
+        raise TestbenchError(f"error log holds {held} entries, not {depth}")
+
+
+@cocotb.test()
+async def errlog_pop_full_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
+    tb = await bring_up(dut, config, seed=216)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults = MalformedFeedback(tb, client, exchange)
+    await tb.drain()
+    overflow_register = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_LOG_OVERFLOW")
+
+    # Find the lag from a malformed frame's last beat to its log time
+    offset = await counter_offset(tb)
+    start = even(tb.cycle + 20)
+    await faults.send_at(start)
+    await tb.cycles(60)
+    _, _, time = await read_head(tb)
+    lag = time - offset - faults.last_beat(start)
+    tb.log.info("malformed feedback logged %d cycles after its last beat", lag)
+
+    # Pop a full log at each offset from the arrival of one more fault
+    results = []
+    for distance in POP_OFFSETS:
+        await fill_log(tb, faults, ERRLOG_DEPTH)
+        overflows = await tb.read(overflow_register)
+        start = even(tb.cycle + 40)
+        logged = start + 7 + lag
+        sending = cocotb.start_soon(faults.send_at(start))
+        popped, _, _ = await apb_raw(tb, msg.REG_ERRLOG_POP, 0, cycle=logged - distance)
+        await sending
+        await tb.cycles(60)
+        held = await tb.read(msg.REG_ERRLOG_STATUS) & 0x1F
+        dropped = await tb.read(overflow_register) - overflows
+        results.append((logged - popped, held, dropped))
+        tb.log.info("log cycle minus pop cycle %+d: %d held, %d dropped", logged - popped, held, dropped)
+    assert {r[0] for r in results} == set(POP_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+
+    # Keep a fault that arrives in the pop's cycle or later, and drop one that arrived before
+    # The log time converted with the CYCLE_LO offset names the cycle after the
+    # fault's arrival, so a fault that arrives in the pop's cycle shows at distance 1.
+    for distance, held, dropped in results:
+        expected = (ERRLOG_DEPTH, 0) if distance >= 1 else (ERRLOG_DEPTH - 1, 1)
+        assert (held, dropped) == expected, (
+            f"pop at distance {distance}: {held} held and {dropped} dropped, expected {expected}")
+    check_monitor(tb)
+
+
 @cocotb.test()
 async def irq_clear_sweep(dut):
     config = standard_config(sessions=4, sessions_per_account=1, instruments=2)
@@ -415,6 +473,7 @@ async def irq_clear_sweep(dut):
     stop["done"] = True
     tb.log.info("set edge minus clear edge, IRQ_STATUS bit 0 and pin: %s", results)
     assert {r[0] for r in results} == set(IRQ_OFFSETS), f"offsets reached: {[r[0] for r in results]}"
+    # A set in the cycle of the clear or later wins
     for reached, status, pin in results:
         assert pin == status, f"offset {reached}: irq pin {pin} with IRQ_STATUS bit 0 at {status}"
         if reached > 0:
@@ -422,7 +481,7 @@ async def irq_clear_sweep(dut):
         elif reached < 0:
             assert not status, f"clear {-reached} cycles after the fault left the bit set"
         else:
-            tb.log.info("set and clear in one cycle: bit 0 reads %d", status)
+            assert status, "fault logged in the cycle of the clear was lost"
 
     await tb.read_state(config)
     tb.finish()
@@ -563,6 +622,8 @@ async def host_write_order_sweep(dut):
             failures.append(f"sequence: order at offset {c0 - written} gave {first}")
         if c0 > idle and first != msg.BAD_SEQUENCE:
             failures.append(f"sequence: order {c0 - idle} cycles after the idle read gave {first}")
+        if c0 <= written and first != "forward":
+            failures.append(f"sequence: order at offset {c0 - written} gave {first}, expected forward")
         if second != "forward" or words[0] != host_number + 1:
             failures.append(f"sequence: order at offset {c0 - written} left the entry at {words[0]}, "
                             f"and the next order on {host_number} gave {second}")
@@ -581,6 +642,8 @@ async def host_write_order_sweep(dut):
         allowed = {host_open, host_open + order.price * order.quantity}
         if c0 > idle:
             allowed = {host_open + order.price * order.quantity}
+        elif c0 <= written - 10:
+            allowed = {host_open}
         if result != "forward" or open_buy not in allowed:
             failures.append(f"exposure: order at offset {c0 - written} gave {result} and left open buy "
                             f"{open_buy}, expected one of {sorted(allowed)}")
@@ -1075,11 +1138,14 @@ async def recover_arm_sweep(dut):
             await recover_global(tb)
     tb.log.info("fault log time minus arm cycle, and the clear refused: %s", results)
 
-    # A fault after the arm refuses the clear, and one before it does not
+    # Refuse the clear for a fault that arrives in the arm's cycle or later
+    # A CYCLE_LO read returns the counter of the cycle before it completes, so
+    # the log time converted with that offset names the cycle after the
+    # fault's arrival, and a fault in the arm's cycle shows at distance 1.
     assert sorted(r[0] for r in results) == sorted(RECOVER_OFFSETS), f"offsets reached {results}"
     for distance, refused in results:
-        if distance >= 2:
-            assert refused, f"fault {distance} cycles after the arm did not refuse the clear"
-        elif distance <= -2:
-            assert not refused, f"fault {-distance} cycles before the arm refused the clear"
+        if distance >= 1:
+            assert refused, f"fault arriving {distance - 1} cycles after the arm did not refuse the clear"
+        else:
+            assert not refused, f"fault arriving {1 - distance} cycles before the arm refused the clear"
     check_monitor(tb)
