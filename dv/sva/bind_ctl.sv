@@ -52,3 +52,15 @@ bind ptr_top ptr_apb_checker #(
     .prdata(s_apb_prdata),
     .pslverr(s_apb_pslverr)
 );
+
+bind ptr_ctl ptr_ecc_count_checker u_ptr_ecc_count_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_prdata(s_apb_prdata),
+    .fault_units(fault_units),
+    .ecc_single_count(ecc_single_count)
+);

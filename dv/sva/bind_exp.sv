@@ -106,3 +106,17 @@ bind ptr_exp_exposure ptr_exposure_props #(
     .result_value    (result_value),
     .result_poison   (result_poison)
 );
+
+bind ptr_exp ptr_exp_fault_checker u_ptr_exp_fault_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .exposure_fault(exposure_fault),
+    .position_fault_ecc(position_fault_ecc),
+    .position_fault_full(position_fault_full),
+    .pending_exposure_reg(pending_exposure_reg),
+    .pending_ecc_reg(pending_ecc_reg),
+    .pending_full_reg(pending_full_reg),
+    .pick_full(pick_full),
+    .pick_exposure(pick_exposure),
+    .pick_ecc(pick_ecc)
+);

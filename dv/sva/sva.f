@@ -7,9 +7,11 @@ dv/sva/ptr_ref_checker.sv
 dv/sva/ptr_ref_repair_checker.sv
 dv/sva/ptr_chk_checker.sv
 dv/sva/ptr_exp_checker.sv
+dv/sva/ptr_exp_fault_checker.sv
 dv/sva/ptr_ord_checker.sv
 dv/sva/ptr_fb_checker.sv
 dv/sva/ptr_ctl_checker.sv
+dv/sva/ptr_ecc_count_checker.sv
 dv/sva/ptr_seq_checker.sv
 dv/sva/ptr_seq_event_checker.sv
 dv/sva/ptr_formal_props.sv

@@ -18,6 +18,7 @@ SOURCES = [
     RTL / "ptr_exp_position.v",
     RTL / "ptr_exp.v",
     DV / "sva" / "ptr_exp_checker.sv",
+    DV / "sva" / "ptr_exp_fault_checker.sv",
     DV / "sva" / "ptr_formal_props.sv",
     DV / "sva" / "bind_exp.sv",
 ]
