@@ -26,6 +26,7 @@ CASES = [
     ("fault_tests", "recovery_rules", "min", None, False),
     ("fault_tests", "age_expiry", "min", None, False),
     ("fault_tests", "ecc_count_per_word", "min", None, False),
+    ("ecc_count_tests", "ecc_count_latency", "min", None, False),
     ("fault_tests", "ref_poison_logged_once", "min", None, False),
     ("fault_tests", "ref_lookup_repairs_close", "min", None, False),
     ("host_tests", "double_swap", "min", None, False),
