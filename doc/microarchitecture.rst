@@ -324,6 +324,53 @@ count. Every other cause is logged and sets reject-new of the account, or of
 the global scope when the global bit is set.
 ``ptr_ctl`` sets the reject-new bit in the cycle after the event.
 
+``ptr_ctl_errlog`` adds the word counts of all seven buses into
+``stage_singles_reg`` in the cycle after they are seen, and
+``ecc_single_count_reg`` takes the sum in the cycle after that.
+``prdata_reg`` samples the counter in the setup cycle of an APB read, so a
+count on a bus in cycle ``F`` shows in every read set up in ``F+2`` or
+later. For a table read in cycle ``A``, the event reaches its unit's bus as
+follows when nothing waits ahead of it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - On the bus
+     - Queue in front of the bus
+   * - ``ptr_chk``
+     - ``A+2``
+     - None
+   * - ``ptr_ingress``
+     - ``A+3``
+     - None
+   * - ``ptr_egress``
+     - ``A+3``
+     - One four-entry queue per table, exchange table first
+   * - ``ptr_ref``
+     - ``A+4``
+     - Four-entry queues for the lookups and for the other reads of each
+       table, lookups first, then session, instrument and account
+   * - ``ptr_exp``
+     - ``A+5``
+     - One holding register each for position full, exposure and position
+       ECC events, served in that order
+   * - ``ptr_fb``
+     - ``A+5``
+     - One eight-entry queue
+   * - ``ptr_ord``
+     - ``A+7`` for the order data, sooner for the other tables
+     - A four-entry queue for each of six sources, served round robin
+
+The longest path is that of ``ptr_ord``. Its order-data pipeline raises
+the event in ``A+5``, and ``ptr_ord_faults`` serves each nonempty queue at
+least once in six cycles, so an event with three ahead of it is on the bus
+by ``A+30`` and in the counter by ``A+32``. That is the bound of the
+specification. The other queues wait less at the rated traffic, because
+``ptr_ref`` serves at most four lookups in eight cycles ahead of its other
+reads and each table pipeline of ``ptr_exp`` raises at most one event in
+two cycles.
+
 Mass cancel (``ptr_ctl``, ``ptr_ord``, ``ptr_egress``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

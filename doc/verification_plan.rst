@@ -564,6 +564,24 @@ way.
    * - ``ecc_count_per_word[min]``
      - Errors at one index of sibling key or position banks, corrected by
        one read, each counted in ``CNT_ECC_SINGLE``
+   * - ``ecc_count_latency[min]``
+     - One single-bit error in each table that a host read reaches (the
+       three reference tables in the active bank, exposure, throttle and
+       the four sequence tables), read back by ``TBL_CMD``, then one in each
+       of the other tables and banks at once, left to the scrubbers. The
+       testbench reads ``CNT_ECC_SINGLE`` back to back and finds each
+       rewrite by backdoor. Every read set up 32 or more cycles after a
+       word's rewrite, or after the busy clear of the host read that found
+       it, must include its count, no read may show more words than had
+       been planted and read, and the counter must end 18 higher. The four
+       order-key banks are corrected by one walker read, which counts
+       four words at once. The bound checkers assert that
+       ``CNT_ECC_SINGLE`` adds the corrected words of all fault buses
+       exactly two cycles after they are seen
+       (``ecc_single_count_two_cycles``), that a read returns the counter of
+       its setup cycle (``ecc_single_count_read``), and that ``ptr_exp``
+       never overwrites a held fault event before sending it
+       (``exp_position_ecc_event_kept`` and its two siblings)
    * - ``ref_poison_logged_once[min]``
      - Double-bit errors in a session entry (both banks) and an account
        entry (shadow bank): one log entry and count each from the scrubber

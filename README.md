@@ -451,10 +451,21 @@ because those stripes meet other M6 stripes.
   type matters.
 - Tables of 1,024 entries use a whole `fakeram7_2048x39` macro each, half
   empty.
-- The specification does not say how soon a corrected read shows in
-  `CNT_ECC_SINGLE`. A count reaches the register a few cycles after the
-  write-back that a testbench sees by backdoor, so the scrub-neighbour
-  tests drain the gate before they read the counter.
+- The scrub-neighbour tests still drain the gate before they read
+  `CNT_ECC_SINGLE`, although the specification now bounds a count at 32
+  cycles after its read. `ecc_count_latency` measured 3 to 6 cycles from
+  a rewrite to the first read that showed the count.
+- `ptr_exp` holds one fault event of each kind (position full, exposure,
+  position ECC) and sends one per cycle, full first. A new event replaces
+  a held one of its kind that has not been sent. By reading of the RTL, a
+  position corrected-word count can be lost this way: a fill whose
+  increase finds no position way raises its full event in the cycle in
+  which an op read two cycles later raises both an exposure and a position
+  corrected-word event, and the next position op, two cycles after that,
+  reads another corrected word (for example the same key word, which an
+  op does not rewrite). The held position event is then replaced before it
+  is sent. No test has made this happen, and the new bound checker
+  `ptr_exp_fault_checker` fails if it does.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
