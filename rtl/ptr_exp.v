@@ -62,6 +62,9 @@ module ptr_exp #(
 
 
   localparam SCRUB_TIMER_W = 4;
+  // Position ECC events are served last, so their queue is the deepest
+  localparam EVENT_DEPTH = 2;
+  localparam ECC_EVENT_DEPTH = 4;
   localparam [31:0] SESSION_COUNT = NUM_SESSIONS;
   localparam [31:0] INSTRUMENT_COUNT = NUM_INSTRUMENTS;
   localparam [`PTR_HOST_INDEX_W-1:0] SESSION_LIMIT = SESSION_COUNT[`PTR_HOST_INDEX_W-1:0];
@@ -83,10 +86,7 @@ module ptr_exp #(
   reg scrub_exposure_reg;
   reg scrub_position_reg;
 
-  // Fault queue
-  reg [`PTR_FAULT_W-1:0] pending_exposure_reg;
-  reg [`PTR_FAULT_W-1:0] pending_ecc_reg;
-  reg [`PTR_FAULT_W-1:0] pending_full_reg;
+  // Fault queues
   reg [`PTR_FAULT_W-1:0] fault_reg;
 
   wire tables_ready;
@@ -131,6 +131,22 @@ module ptr_exp #(
   wire [`PTR_FAULT_W-1:0] position_fault_ecc;
   wire [`PTR_FAULT_W-1:0] position_fault_full;
 
+  wire [`PTR_FAULT_W-1:0] pending_exposure;
+  wire [`PTR_FAULT_W-1:0] pending_ecc;
+  wire [`PTR_FAULT_W-1:0] pending_full;
+  wire pending_exposure_valid;
+  wire pending_ecc_valid;
+  wire pending_full_valid;
+  // Only the bound checker reads the queue status, because every queue has
+  // room at the rated traffic.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire exposure_event_ready;
+  wire ecc_event_ready;
+  wire full_event_ready;
+  wire [1:0] exposure_event_level;
+  wire [2:0] ecc_event_level;
+  wire [1:0] full_event_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pick_full;
   wire pick_exposure;
   wire pick_ecc;
@@ -303,44 +319,69 @@ module ptr_exp #(
   end
 
   // Queue the fault events, one out per cycle
-  // A position-full event is rarest and goes first. An event that finds its
-  // holding register still occupied replaces it, which only happens when
-  // nearly every op finds a new ECC error.
-  assign pick_full = pending_full_reg[`PTR_FAULT_VALID];
-  assign pick_exposure = !pick_full && pending_exposure_reg[`PTR_FAULT_VALID];
-  assign pick_ecc = !pick_full && !pick_exposure && pending_ecc_reg[`PTR_FAULT_VALID];
+  // A position-full event is rarest and goes first. Each kind has a queue
+  // of its own, because all three can arrive in one cycle and a held event
+  // that is overwritten is a fault never logged or a count never made.
+  ptr_fifo #(
+      .WIDTH(`PTR_FAULT_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_exposure_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(exposure_fault[`PTR_FAULT_VALID]),
+      .s_ready(exposure_event_ready),
+      .s_data(exposure_fault),
+      .m_valid(pending_exposure_valid),
+      .m_ready(pick_exposure),
+      .m_data(pending_exposure),
+      .level(exposure_event_level)
+  );
+
+  ptr_fifo #(
+      .WIDTH(`PTR_FAULT_W),
+      .DEPTH(ECC_EVENT_DEPTH)
+  ) u_ecc_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(position_fault_ecc[`PTR_FAULT_VALID]),
+      .s_ready(ecc_event_ready),
+      .s_data(position_fault_ecc),
+      .m_valid(pending_ecc_valid),
+      .m_ready(pick_ecc),
+      .m_data(pending_ecc),
+      .level(ecc_event_level)
+  );
+
+  ptr_fifo #(
+      .WIDTH(`PTR_FAULT_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_full_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(position_fault_full[`PTR_FAULT_VALID]),
+      .s_ready(full_event_ready),
+      .s_data(position_fault_full),
+      .m_valid(pending_full_valid),
+      .m_ready(pick_full),
+      .m_data(pending_full),
+      .level(full_event_level)
+  );
+
+  assign pick_full = pending_full_valid;
+  assign pick_exposure = !pick_full && pending_exposure_valid;
+  assign pick_ecc = !pick_full && !pick_exposure && pending_ecc_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_exposure_reg <= {`PTR_FAULT_W{1'b0}};
-      pending_ecc_reg <= {`PTR_FAULT_W{1'b0}};
-      pending_full_reg <= {`PTR_FAULT_W{1'b0}};
       fault_reg <= {`PTR_FAULT_W{1'b0}};
+    end else if (pick_full) begin
+      fault_reg <= pending_full;
+    end else if (pick_exposure) begin
+      fault_reg <= pending_exposure;
+    end else if (pick_ecc) begin
+      fault_reg <= pending_ecc;
     end else begin
-      if (exposure_fault[`PTR_FAULT_VALID]) begin
-        pending_exposure_reg <= exposure_fault;
-      end else if (pick_exposure) begin
-        pending_exposure_reg <= {`PTR_FAULT_W{1'b0}};
-      end
-      if (position_fault_ecc[`PTR_FAULT_VALID]) begin
-        pending_ecc_reg <= position_fault_ecc;
-      end else if (pick_ecc) begin
-        pending_ecc_reg <= {`PTR_FAULT_W{1'b0}};
-      end
-      if (position_fault_full[`PTR_FAULT_VALID]) begin
-        pending_full_reg <= position_fault_full;
-      end else if (pick_full) begin
-        pending_full_reg <= {`PTR_FAULT_W{1'b0}};
-      end
-      if (pick_full) begin
-        fault_reg <= pending_full_reg;
-      end else if (pick_exposure) begin
-        fault_reg <= pending_exposure_reg;
-      end else if (pick_ecc) begin
-        fault_reg <= pending_ecc_reg;
-      end else begin
-        fault_reg <= {`PTR_FAULT_W{1'b0}};
-      end
+      fault_reg <= {`PTR_FAULT_W{1'b0}};
     end
   end
 

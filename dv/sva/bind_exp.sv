@@ -113,10 +113,7 @@ bind ptr_exp ptr_exp_fault_checker u_ptr_exp_fault_checker (
     .exposure_fault(exposure_fault),
     .position_fault_ecc(position_fault_ecc),
     .position_fault_full(position_fault_full),
-    .pending_exposure_reg(pending_exposure_reg),
-    .pending_ecc_reg(pending_ecc_reg),
-    .pending_full_reg(pending_full_reg),
-    .pick_full(pick_full),
-    .pick_exposure(pick_exposure),
-    .pick_ecc(pick_ecc)
+    .exposure_event_ready(exposure_event_ready),
+    .ecc_event_ready(ecc_event_ready),
+    .full_event_ready(full_event_ready)
 );

@@ -673,6 +673,75 @@ async def exp_position_full(dut):
 
 
 @cocotb.test()
+async def exp_held_fault_sent(dut):
+    """A corrected-word event held behind a full and an exposure event is still sent."""
+    bench = await make_bench(dut, 15)
+    model = bench.model
+    rng = bench.random
+
+    # Find a fresh key whose two candidate sets are empty
+    while True:
+        target = (rng.randrange(model.sessions), rng.randrange(model.instruments))
+        (bank0, set0), (bank1, set1) = model.candidates(*target)
+        if set0 >= 4 and set1 >= 4 and model.find(*target) is None and \
+                all(w is None for w in model.banks[0][set0]) and all(w is None for w in model.banks[1][set1]):
+            break
+    fillers = [(0, set0, key) for key in keys_for_set(model, 0, set0, target, 4)]
+    fillers += [(1, set1, key) for key in keys_for_set(model, 1, set1, target, 4)]
+    assert len(fillers) == 8, "not enough keys for the target sets"
+    ordered = next(key for _, _, key in fillers[:3] if key[0] != target[0])
+    released = next(key for _, _, key in fillers[:3] if key != ordered)
+
+    # Give the ordered account an exposure entry of its own
+    bench.host(HostOp(TBL_EXPOSURE, HOP_WRITE, ordered[0], 0, pack_fields([10, 20, 30, 40])))
+    await bench.drain()
+
+    # Fill both sets, then flip one bit of the key word of way 3 in bank 0
+    # and one bit of the ordered account's exposure entry
+    def preload(bench):
+        for way, (bank, index, (account, instrument)) in enumerate(fillers):
+            way %= 4
+            words = [position_key_word(account, instrument), 0, 0, 5, 0, 0, 0]
+            for word, value in enumerate(words):
+                bench.poke_position(bank, index, way, word, encode(value))
+            model.banks[bank][index][way] = Way(account, instrument, [0, 5, 0])
+        bench.poke_position(0, set0, 3, 0, flip_bits(bench.peek_position(0, set0, 3, 0), 5))
+        bench.poke_exposure(ordered[0], 2, flip_bits(bench.peek_exposure(ordered[0], 2), 9))
+        bench.log.info("cycle %d: sets %d and %d filled for key %s, errors planted", bench.cycle, set0, set1, target)
+
+    await bench.backdoor(preload)
+
+    # Log every corrected-word event of the unit
+    counted = []
+
+    def watch(bench):
+        fault = bench.dut.fault.value.to_unsigned()
+        if (fault >> 55) & 1 and (fault >> 40) & 0xFF == CAUSE_ECC_SINGLE:
+            words = (fault >> 48) & 0x3F
+            counted.append((bench.cycle, words))
+            bench.log.info("cycle %d: corrected-word event of table %d, %d words", bench.cycle,
+                           (fault >> 36) & 0xF, words)
+
+    bench.hook = watch
+
+    # Send an increase that finds no room, an order two cycles later and a release two after that
+    start = bench.cycle + 8 - bench.cycle % 2
+    bench.increase(FeedbackOp(target[0], target[1], 0, 5, 5), earliest=start)
+    bench.order(OrderOp(OPK_NEW, ordered[0], ordered[1], 0, 1, 1, accept=False), earliest=start + 2)
+    bench.release(FeedbackOp(released[0], released[1], 0, 0, 0), earliest=start + 4)
+    bench.log.info("increase from cycle %d, order from %d, release from %d", start, start + 2, start + 4)
+    await bench.drain()
+    bench.hook = None
+
+    # Each of the three ops reads the flipped key word, and the order also the exposure word
+    words = sum(count for _, count in counted)
+    bench.log.info("%d corrected words sent in %d events, 4 expected", words, len(counted))
+    if words != 4:
+        bench.error(f"{words} corrected words sent, expected 4")
+    bench.finish()
+
+
+@cocotb.test()
 async def exp_host_ops(dut):
     """Host reads, writes, snapshots and restores, and every refusal."""
     bench = await make_bench(dut, 8)

@@ -13,6 +13,7 @@ SOURCES = [
     RTL / "ptr_secded_dec.v",
     RTL / "ptr_ram.v",
     RTL / "ptr_ram_ways.v",
+    RTL / "ptr_fifo.v",
     RTL / "ptr_exp_exposure.v",
     RTL / "ptr_exp_position_keys.v",
     RTL / "ptr_exp_position.v",
@@ -41,6 +42,7 @@ SMALL_TESTS = [
     "exp_position_adjacent_allocs",
     "exp_position_hit_allocated",
     "exp_position_single_beside_double",
+    "exp_held_fault_sent",
 ]
 
 
