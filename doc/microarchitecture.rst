@@ -353,8 +353,8 @@ follows when nothing waits ahead of it:
        table, lookups first, then session, instrument and account
    * - ``ptr_exp``
      - ``A+5``
-     - One holding register each for position full, exposure and position
-       ECC events, served in that order
+     - A queue each for position full, exposure and position ECC events
+       (two, two and four entries), served in that order
    * - ``ptr_fb``
      - ``A+5``
      - One eight-entry queue

@@ -579,9 +579,12 @@ way.
        ``CNT_ECC_SINGLE`` adds the corrected words of all fault buses
        exactly two cycles after they are seen
        (``ecc_single_count_two_cycles``), that a read returns the counter of
-       its setup cycle (``ecc_single_count_read``), and that ``ptr_exp``
-       never overwrites a held fault event before sending it
-       (``exp_position_ecc_event_kept`` and its two siblings)
+       its setup cycle (``ecc_single_count_read``), and that every fault
+       event of ``ptr_exp`` finds room in its queue
+       (``exp_position_ecc_event_kept`` and its two siblings). The
+       ``ptr_exp`` unit test ``exp_held_fault_sent`` makes a position-full
+       event, an exposure and two position corrected-word events meet in
+       its fault queues and checks that all four words are sent
    * - ``ref_poison_logged_once[min]``
      - Double-bit errors in a session entry (both banks) and an account
        entry (shadow bank): one log entry and count each from the scrubber

@@ -116,6 +116,7 @@ Other targets run outside CI:
 | Reject-new after detection or expiry | Within 16 cycles | 7 cycles after an uncorrectable error is first read; 7 cycles after an age timeout; 7 cycles after c0 for an inbound sequence entry error (read by polling every 2 cycles) | `make test` |
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
+| `CNT_ECC_SINGLE` after a corrected read | Within 32 cycles of the read | Each of 18 planted words, one in every table and bank, shown by the first read of the counter set up 3 to 10 cycles after its rewrite or busy clear (`ecc_count_latency`) | `make test` |
 | Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) | `make coverage` |
 | Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
@@ -453,19 +454,12 @@ because those stripes meet other M6 stripes.
   empty.
 - The scrub-neighbour tests still drain the gate before they read
   `CNT_ECC_SINGLE`, although the specification now bounds a count at 32
-  cycles after its read. `ecc_count_latency` measured 3 to 6 cycles from
-  a rewrite to the first read that showed the count.
-- `ptr_exp` holds one fault event of each kind (position full, exposure,
-  position ECC) and sends one per cycle, full first. A new event replaces
-  a held one of its kind that has not been sent. By reading of the RTL, a
-  position corrected-word count can be lost this way: a fill whose
-  increase finds no position way raises its full event in the cycle in
-  which an op read two cycles later raises both an exposure and a position
-  corrected-word event, and the next position op, two cycles after that,
-  reads another corrected word (for example the same key word, which an
-  op does not rewrite). The held position event is then replaced before it
-  is sent. No test has made this happen, and the new bound checker
-  `ptr_exp_fault_checker` fails if it does.
+  cycles after its read.
+- `ptr_exp` queues its fault events in three small FIFOs, one per kind,
+  where it used to hold one event of each kind and let a new one replace
+  it. A position corrected-word event could be lost that way when a full
+  event and an exposure event were held ahead of it. Its cell counts above
+  predate this change.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
