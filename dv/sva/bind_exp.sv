@@ -106,3 +106,14 @@ bind ptr_exp_exposure ptr_exposure_props #(
     .result_value    (result_value),
     .result_poison   (result_poison)
 );
+
+bind ptr_exp ptr_exp_fault_checker u_ptr_exp_fault_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .exposure_fault(exposure_fault),
+    .position_fault_ecc(position_fault_ecc),
+    .position_fault_full(position_fault_full),
+    .exposure_event_ready(exposure_event_ready),
+    .ecc_event_ready(ecc_event_ready),
+    .full_event_ready(full_event_ready)
+);

@@ -13,11 +13,13 @@ SOURCES = [
     RTL / "ptr_secded_dec.v",
     RTL / "ptr_ram.v",
     RTL / "ptr_ram_ways.v",
+    RTL / "ptr_fifo.v",
     RTL / "ptr_exp_exposure.v",
     RTL / "ptr_exp_position_keys.v",
     RTL / "ptr_exp_position.v",
     RTL / "ptr_exp.v",
     DV / "sva" / "ptr_exp_checker.sv",
+    DV / "sva" / "ptr_exp_fault_checker.sv",
     DV / "sva" / "ptr_formal_props.sv",
     DV / "sva" / "bind_exp.sv",
 ]
@@ -40,6 +42,7 @@ SMALL_TESTS = [
     "exp_position_adjacent_allocs",
     "exp_position_hit_allocated",
     "exp_position_single_beside_double",
+    "exp_held_fault_sent",
 ]
 
 
