@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from fault_tests import CODE_BITS, INBOUND_SEQ_RAM, Backdoor, counter_address, plant
 from harness import Account, Instrument, Session, TestbenchError, bring_up, standard_config
 from model import messages as msg
 from traffic import Client, Exchange, ExchangeOrder
@@ -1149,3 +1150,358 @@ async def recover_arm_sweep(dut):
         else:
             assert not refused, f"fault arriving {1 - distance} cycles before the arm refused the clear"
     check_monitor(tb)
+
+
+COUNTER_PROFILE_SPAN = range(-6, 72)
+COUNTER_ISOLATED_SPAN = range(-3, 3)
+ECC_PROFILE_SPAN = range(2, 80)
+RESET_TAIL = 16
+RESET_INTERVAL = 200_000
+RESET_TRAIN = 6
+RESET_TRAIN_OFFSETS = (-44, -31, -24, -17, -10, -3, 4, 11)
+
+
+def counter_reads(tb, address, since):
+    """(completion cycle, value) of every read of one counter after a cycle."""
+    return [(record.cycle, record.data) for record in tb.epoch.apb
+            if not record.write and record.addr == address and record.cycle > since]
+
+
+def check_step(label, rises):
+    """Return the first offset whose read shows the count, after checking the reads form one step."""
+    wrong = {offset: rise for offset, rise in rises.items() if rise not in (0, 1)}
+    assert not wrong, f"{label}: reads rose by other than 0 or 1: {wrong}"
+    shown = [offset for offset, rise in sorted(rises.items()) if rise]
+    assert shown, f"{label}: no read showed the count within offsets {min(rises)} to {max(rises)}"
+    step = shown[0]
+    late = [offset for offset, rise in rises.items() if offset >= step and not rise]
+    assert not late, f"{label}: reads at offsets {late} lost the count first shown at offset {step}"
+    return step
+
+
+class OrderCount:
+    """A price-collar reject on session 1, counted in CNT_ORD_RX and CNT_REJECTED."""
+
+    def __init__(self, tb, client):
+        self.tb = tb
+        self.client = client
+
+    async def start(self):
+        c0 = even(self.tb.cycle + 24)
+        order = self.client.new(1, 1, msg.BUY, 5_000, 10)
+        return c0, cocotb.start_soon(self.client.send_at(order, c0))
+
+    async def finish(self, c0, task):
+        order = await task
+        await self.tb.drain()
+        frame = next(f for f in reversed(self.tb.epoch.orders) if msg.decode(f.data).clord == order.clord)
+        if frame.first != c0:
+            raise TestbenchError(f"order planned for c0 {c0} was accepted in cycle {frame.first}")
+        result = outcome(self.tb, order)
+        if result != msg.PRICE_COLLAR:
+            raise TestbenchError(f"order in c0 {c0} gave {result}, not a price-collar reject")
+
+
+class HostReadCount:
+    """A host read of an inbound sequence entry with a planted single-bit error."""
+
+    def __init__(self, tb, backdoor, session):
+        self.tb = tb
+        self.backdoor = backdoor
+        self.session = session
+
+    async def start(self):
+        tb = self.tb
+        await tb.set_window(self.session, 0)
+        # Hold the write to one phase of the 8-cycle slot, because the table read waits for its window
+        written = (tb.cycle + 13) & ~7
+        await tb.wait_cycle(written - 4)
+        self.planted = await plant(tb, self.backdoor, "inbound sequence", INBOUND_SEQ_RAM, self.session, 0,
+                                   [tb.rng.randrange(CODE_BITS)])
+        command = msg.table_command(msg.OP_READ, msg.TBL_INBOUND_SEQ, 0)
+        done, _, error = await apb_raw(tb, msg.REG_TBL_CMD, command, cycle=written)
+        assert not error, "host read of the inbound sequence entry got pslverr"
+        return done, None
+
+    async def finish(self, written, task):
+        tb = self.tb
+        status = await tb.wait_idle()
+        if status != msg.STATUS_OK:
+            raise TestbenchError(f"host read written in cycle {written} ended with status {status}")
+        tb.tbl_data = [None] * 8
+        if self.backdoor.peek(self.planted.path, self.planted.address, self.planted.column) != self.planted.original:
+            raise TestbenchError(f"planted word not rewritten after the host read written in cycle {written}")
+
+
+async def host_read_idle(tb, host_read, phase):
+    """Poll TBL_STATUS back to back after a host read; return its last busy and first idle setup offsets."""
+    written, task = await host_read.start()
+    cycle = written + 2 + phase
+    last_busy = None
+    while True:
+        done, value, _ = await apb_raw(tb, msg.REG_TBL_STATUS, cycle=cycle)
+        if not value & 1:
+            break
+        last_busy = done - 1 - written
+        if done - written > 2000:
+            raise TestbenchError("host read still busy after 2000 cycles")
+        cycle = done + 2
+    await host_read.finish(written, task)
+    return last_busy, done - 1 - written
+
+
+async def counter_profile(tb, event, address, span, phase):
+    """Read a counter back to back around one event; return the rise at each completion offset."""
+    base = await tb.read(address)
+    anchor, task = await event.start()
+    first = anchor + span.start + phase
+    if first < tb.cycle + 2:
+        first += 2
+    cycle = first
+    while cycle - anchor < span.stop:
+        cycle, _, _ = await apb_raw(tb, address, cycle=cycle)
+        cycle += 2
+    await event.finish(anchor, task)
+    after = await tb.read(address)
+    assert (after - base) & msg.MASK32 == 1, f"counter 0x{address:03x} rose by {after - base} for one event"
+    rises = {done - anchor: (value - base) & msg.MASK32 for done, value in counter_reads(tb, address, first - 1)
+             if done - anchor in span}
+    return rises
+
+
+async def counter_isolated(tb, event, address, offset):
+    """Read a counter once, completing at an offset from one event; return the rise."""
+    base = await tb.read(address)
+    anchor, task = await event.start()
+    done, value, _ = await apb_raw(tb, address, cycle=anchor + offset)
+    await event.finish(anchor, task)
+    return (value - base) & msg.MASK32
+
+
+async def counter_sweep(tb, label, event, address, span):
+    """Find the first read that shows one count, back to back and alone, and return its offset."""
+    rises = {}
+    for phase in (0, 1):
+        profile = await counter_profile(tb, event, address, span, phase)
+        rises.update(profile)
+    step = check_step(label, rises)
+    tb.log.info("%s: back-to-back reads first show the count %+d cycles from the event", label, step)
+
+    # Repeat single reads around the step to show that reading never moves it
+    alone = {}
+    for offset in COUNTER_ISOLATED_SPAN:
+        if step + offset in span:
+            alone[step + offset] = await counter_isolated(tb, event, address, step + offset)
+    mismatch = {offset: (rise, rises[offset]) for offset, rise in alone.items() if rise != rises[offset]}
+    assert not mismatch, f"{label}: single reads (alone, back to back) differ: {mismatch}"
+    tb.log.info("%s: single reads at offsets %s rose by %s", label, sorted(alone), [alone[k] for k in sorted(alone)])
+    return step
+
+
+@cocotb.test()
+async def counter_read_sweep(dut):
+    config = standard_config(sessions=4, sessions_per_account=1, instruments=2,
+                             instrument=lambda: Instrument(low=50, high=500))
+    tb = await bring_up(dut, config, seed=217)
+    client = Client(tb, tb.rng)
+    backdoor = Backdoor(dut)
+    orders = OrderCount(tb, client)
+
+    # Sweep reads of the order counters across a reject
+    for name in ("CNT_ORD_RX", "CNT_REJECTED"):
+        step = await counter_sweep(tb, name, orders, counter_address(name), COUNTER_PROFILE_SPAN)
+        # The first beat is taken at the end of c0, so a read set up in c0 must not see it
+        assert step >= 2, f"{name}: a read completing {step} cycles after c0 already shows the order"
+
+    # Sweep reads of CNT_ECC_SINGLE across the host read that corrects a word
+    host_read = HostReadCount(tb, backdoor, 2)
+    address = counter_address("CNT_ECC_SINGLE")
+    step = await counter_sweep(tb, "CNT_ECC_SINGLE", host_read, address, ECC_PROFILE_SPAN)
+    assert step >= 3, f"CNT_ECC_SINGLE: a read completing {step} cycles after TBL_CMD already shows the count"
+
+    # Check the count against the busy clear of the host read that found it
+    busy = [await host_read_idle(tb, host_read, phase) for phase in (0, 1)]
+    idle = min(first_idle for _, first_idle in busy)
+    last_busy = max(last for last, _ in busy if last is not None)
+    assert last_busy < idle, f"host read busy profile not one step: {busy}"
+    tb.log.info("host read busy through setup offset %+d, idle from %+d; count first shown at completion %+d",
+                last_busy, idle, step)
+    # Busy clears in the first cycle that reads idle, so a read set up in the next cycle must show the count
+    assert step - 1 <= idle + 1, f"CNT_ECC_SINGLE first shown by a read set up {step - 1} cycles after TBL_CMD, " \
+                                 f"but busy cleared {idle} cycles after it"
+    check_monitor(tb)
+    tb.watchdog_task.cancel()
+
+
+def session_outputs(tb, session, stream):
+    """(stamped number, frame) of every outcome of a session on one stream, in leaving order."""
+    frames = []
+    for frame in tb.epoch.outputs[stream]:
+        sent = msg.decode(frame.data)
+        if sent.session == session and not frame.generated:
+            frames.append((sent.seq, frame))
+    return frames
+
+
+def check_one_outcome(tb, session, messages, label, since):
+    """Check that each message has exactly one outcome after a cycle and that each stream keeps arrival order."""
+    results = []
+    for message in messages:
+        forwarded = [f for f in tb.epoch.outputs["m_exch"] if not f.generated and f.first > since
+                     and (msg.decode(f.data).session, msg.decode(f.data).clord) == (session, message.clord)]
+        rejected = [f for f in tb.epoch.outputs["m_client"] if f.data[2] == msg.REJECT and f.first > since
+                    and msg.decode(f.data).session == session and msg.field_u32(f.data, 24) == message.seq]
+        assert len(forwarded) + len(rejected) == 1, \
+            f"{label}: order seq {message.seq} left {len(forwarded)} times on m_exch and {len(rejected)} on m_client"
+        results.append(("forward", forwarded[0]) if forwarded else (rejected[0].data[21], rejected[0]))
+    for stream in ("m_exch", "m_client"):
+        positions = [frame.position for _, frame in results if frame.stream == stream]
+        assert positions == sorted(positions), f"{label}: {stream} outcomes left out of arrival order"
+    return [result for result, _ in results]
+
+
+async def session_busy(tb, written):
+    """Poll TBL_STATUS back to back after a SESSION_RESET; return the first setup cycle that reads idle."""
+    cycle = written + 2
+    while True:
+        done, value, _ = await apb_raw(tb, msg.REG_TBL_STATUS, cycle=cycle)
+        if not value & 1:
+            return done - 1
+        if done - written > 2000:
+            raise TestbenchError("session reset still busy after 2000 cycles")
+        cycle = done + 2
+
+
+async def used_session(tb, client, exchange, session):
+    """Move all five session entries away from their reset values."""
+    first = client.send(client.new(session, 1, msg.BUY, 100, 10))
+    client.send(client.new(session, 1, msg.BUY, 5_000, 10))
+    await tb.drain()
+    assert outcome(tb, first) == "forward", f"session {session}: first order not forwarded"
+    exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(first), kind=msg.KIND_NEW))
+    await tb.drain()
+    return first
+
+
+@cocotb.test()
+async def session_reset_spacing(dut):
+    config = standard_config(sessions=63, sessions_per_account=1, instruments=2,
+                             instrument=lambda: Instrument(low=50, high=500))
+    for session in config.sessions.values():
+        session.burst = 1
+        session.interval = RESET_INTERVAL
+    tb = await bring_up(dut, config, seed=218)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    faults_address = counter_address("CNT_FAULTS")
+
+    # Measure the busy time of a session reset on a quiet gate
+    written, _, _ = await apb_raw(tb, msg.REG_SESSION_RESET, 63, cycle=tb.cycle + 4)
+    length = await session_busy(tb, written) - written
+    tb.log.info("session reset reads idle from %d cycles after its write", length)
+    spacings = range(0, length + 1 + RESET_TAIL)
+    if len(spacings) > 62:
+        raise TestbenchError(f"{len(spacings)} spacings need more sessions than the build has")
+
+    # Reset a used session and send its next orders at each spacing from the write
+    results = []
+    for session, spacing in enumerate(spacings, start=1):
+        await used_session(tb, client, exchange, session)
+        faults = await tb.read(faults_address)
+        written = even(tb.cycle + 12) + (spacing & 1)
+        c0 = written + spacing
+        client.seq[session] = 1
+        probe = client.new(session, 1, msg.BUY, 100, 10)
+        follower = client.new(session, 1, msg.BUY, 100, 10)
+        sending = cocotb.start_soon(client.send_at(probe, c0))
+        await apb_raw(tb, msg.REG_SESSION_RESET, session, cycle=written)
+        idle = await session_busy(tb, written)
+        await sending
+        client.send(follower)
+        await tb.drain()
+        probe_frame = next(f for f in tb.epoch.orders if msg.decode(f.data).session == session
+                           and msg.decode(f.data).clord == probe.clord)
+        if probe_frame.first != c0:
+            raise TestbenchError(f"session {session}: probe planned for cycle {c0} accepted in {probe_frame.first}")
+        outcomes = check_one_outcome(tb, session, [probe, follower], f"spacing {spacing}", written)
+        after = c0 > idle
+        exch = [number for number, frame in session_outputs(tb, session, "m_exch") if frame.first > c0]
+        client_numbers = [number for number, frame in session_outputs(tb, session, "m_client") if frame.first > c0]
+        results.append((spacing, c0 - idle, outcomes, exch, client_numbers))
+        tb.log.info("spacing %2d, c0 minus first idle cycle %+d: outcomes %s, m_exch %s, m_client %s",
+                    spacing, c0 - idle, outcomes, exch, client_numbers)
+        if not after:
+            continue
+
+        # Check the probe and its follower against all five entries reset
+        assert outcomes == ["forward", msg.THROTTLE], \
+            f"spacing {spacing}: probe and follower gave {outcomes}, expected forward and throttle reject"
+        assert exch == [1] and client_numbers == [1], \
+            f"spacing {spacing}: stamped m_exch {exch} and m_client {client_numbers}, expected 1 and 1"
+        exchange.seq[session] = 1
+        exchange.send(exchange.feedback(msg.ACK, ExchangeOrder(probe), kind=msg.KIND_NEW))
+        await tb.drain()
+        raised = await tb.read(faults_address) - faults
+        assert raised == 0, f"spacing {spacing}: feedback number 1 after the reset raised {raised} faults"
+
+    checked = [r for r in results if r[1] > 0]
+    tb.log.info("%d spacings, %d checked against full reset", len(results), len(checked))
+    assert len(checked) >= RESET_TAIL, f"only {len(checked)} spacings came after the busy clear"
+    check_monitor(tb)
+    tb.watchdog_task.cancel()
+
+
+@cocotb.test()
+async def session_reset_in_flight(dut):
+    config = standard_config(sessions=len(RESET_TRAIN_OFFSETS) + 1, sessions_per_account=1, instruments=2,
+                             instrument=lambda: Instrument(low=50, high=500))
+    tb = await bring_up(dut, config, seed=219)
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+
+    # Send a train of orders across each session reset, every other one out of the collar
+    for session, offset in enumerate(RESET_TRAIN_OFFSETS, start=1):
+        await used_session(tb, client, exchange, session)
+        start = len(tb.epoch.outputs["m_exch"]), len(tb.epoch.outputs["m_client"])
+        written = tb.cycle + 60
+        c0 = even(written + offset)
+        train = []
+        for index in range(RESET_TRAIN):
+            price = 100 if index % 2 == 0 else 5_000
+            train.append(client.new(session, 1, msg.BUY, price, 10))
+            client.stamp(train[-1])
+        sending = []
+        for index, order in enumerate(train):
+            sending.append(cocotb.start_soon(tb.send_order_at(order.encode(), c0 + 8 * index)))
+        await apb_raw(tb, msg.REG_SESSION_RESET, session, cycle=written)
+        idle = await session_busy(tb, written)
+        for task in sending:
+            await task
+        await tb.drain()
+
+        # Check one outcome each, arrival order, and at most one restart of each stamped number
+        outcomes = check_one_outcome(tb, session, train, f"offset {offset}", c0)
+        stamps = {}
+        for stream, begin in zip(("m_exch", "m_client"), start):
+            earlier = [msg.decode(f.data).seq for f in tb.epoch.outputs[stream][:begin]
+                       if msg.decode(f.data).session == session and not f.generated]
+            numbers = [msg.decode(f.data).seq for f in tb.epoch.outputs[stream][begin:]
+                       if msg.decode(f.data).session == session and not f.generated]
+            previous = [earlier[-1] if earlier else 0] + numbers[:-1]
+            restarts = [i for i, number in enumerate(numbers) if number != previous[i] + 1]
+            stamps[stream] = numbers
+            assert len(restarts) <= 1 and all(numbers[i] == 1 for i in restarts), \
+                f"offset {offset}: {stream} numbers {numbers} after {previous[0]} are not one run, " \
+                f"or an old run and then one from 1"
+
+            # Check the entry left after the reset against the numbers that met it
+            table = msg.TBL_EXCHANGE_SEQ if stream == "m_exch" else msg.TBL_CLIENT_SEQ
+            status, words = await tb.table_read(table, session, words=1)
+            expected = numbers[-1] + 1 if restarts else 1
+            assert status == msg.STATUS_OK and words[0] == expected, \
+                f"offset {offset}: {stream} entry reads {words} (status {status}) after stamps {numbers}, " \
+                f"expected {expected}"
+        tb.log.info("write minus first c0 %+d, idle at c0 %+d: outcomes %s, stamped %s",
+                    -offset, idle - c0, outcomes, stamps)
+    check_monitor(tb)
+    tb.watchdog_task.cancel()

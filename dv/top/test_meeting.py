@@ -37,6 +37,9 @@ CASES = [
     ("meeting_tests", "two_faults_one_frame", "min", None),
     ("meeting_tests", "age_off_sweep", "min", None),
     ("meeting_tests", "recover_arm_sweep", "min", None),
+    ("meeting_tests", "counter_read_sweep", "min", None),
+    ("meeting_tests", "session_reset_spacing", "min", None),
+    ("meeting_tests", "session_reset_in_flight", "min", None),
 ]
 
 
