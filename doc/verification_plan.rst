@@ -954,11 +954,11 @@ and a half with two pytest workers.
      - Registers
      - ``errlog_pop_full_sweep``
    * - A counter read in the cycle in which the counter counts
-     - Registers
-     - none
+     - Registers, Errors and fail-closed
+     - ``counter_read_sweep``
    * - A session reset and a message of that session in flight
      - Sequence numbers
-     - none
+     - ``session_reset_spacing``, ``session_reset_in_flight``
    * - A fault and the ``RECOVER_CMD`` arm of its scope
      - Recovery
      - ``recover_arm_sweep``
@@ -1094,9 +1094,63 @@ and a half with two pytest workers.
        fault, overflow and mass-cancel interrupt bits must read clear.
        Orders of the killed and cancelled sessions are then forwarded
 
-The rules for a counter read and a session reset in flight have no test.
-The scoreboard reads counters only when no traffic is in flight, and no
-test resets a session with traffic in flight.
+   * - ``counter_read_sweep[min]``
+     - A price-collar reject on one session, with ``CNT_ORD_RX`` and then
+       ``CNT_REJECTED`` read back to back from 6 cycles before ``c0`` to 71
+       after it, once on even and once on odd cycles. Each read must show
+       the old count or one more, and once a read shows the count every later
+       read must show it. The first read that shows it must complete 2 or
+       more cycles after ``c0``. Six single reads around that cycle must give
+       the same values as the back-to-back reads. The same sweep is then run
+       on ``CNT_ECC_SINGLE`` around a host read of an inbound sequence entry
+       with a planted single-bit error, written on one phase of the 8-cycle
+       slot, with reads from 2 to 79 cycles after the ``TBL_CMD`` write. The
+       count must first show 3 or more cycles after the write, and in a read
+       set up no later than the cycle after the first idle ``TBL_STATUS``
+       read
+   * - ``session_reset_spacing[min]``
+     - Sessions with a burst of 1 and an interval of 200,000 cycles, each
+       used first by a forwarded order, a throttle reject and an ack, so that
+       all five entries are away from their reset values. ``SESSION_RESET``
+       is then written with an order on sequence number 1 at ``c0`` from 0
+       cycles after the write to 16 cycles after the first idle
+       ``TBL_STATUS`` read, one spacing per session, and a second order
+       follows. Each order must get exactly one outcome in arrival order.
+       When ``c0`` comes after the first idle read, the first order must be
+       forwarded with ``m_exch`` number 1, the second rejected with throttle
+       (0x0D) and ``m_client`` number 1, and an ack on feedback number 1
+       must raise no fault
+   * - ``session_reset_in_flight[min]``
+     - Six orders 8 cycles apart on one session, every other one out of the
+       price collar and all on the session's old numbering, with the first
+       ``c0`` from 44 cycles before to 11 after a ``SESSION_RESET`` write,
+       one offset per session. Each order must get exactly one outcome, both
+       streams must keep arrival order, and the numbers stamped on each
+       stream must continue the old run and restart from 1 at most once.
+       After the reset, the exchange and client entries must read one past
+       the last number stamped after the restart, or 1 when no order took a
+       number after it
+
+The scoreboard reads counters only when no traffic is in flight, and the
+model applies a session reset at its write cycle, so these three tests
+check their own outcomes and do not replay the model.
+
+The specification does not give the cycle in which each counter counts, so
+``counter_read_sweep`` checks only that the reads form one step on the
+right side of the event. ``CNT_ORD_RX`` and ``CNT_REJECTED`` first show an
+order in a read that completes 19 cycles after its ``c0``.
+``CNT_ECC_SINGLE`` first shows the host read in a read that completes 9
+cycles after the ``TBL_CMD`` write, while ``TBL_STATUS`` reads idle from a
+setup phase 7 cycles after it. A counter read set up in the first idle
+cycle therefore misses the count. The Errors and fail-closed section says
+"after busy clears" and can be read either way on that cycle, so the test
+takes the cycle in which busy clears to be the first idle cycle.
+
+A session reset keeps ``TBL_STATUS`` busy for 21 cycles. Every order whose
+``c0`` came 15 or more cycles after the write saw all five entries reset,
+six cycles before busy cleared. Orders from 1 to 14 cycles after the write
+passed the sequence check on number 1 but were rejected by the throttle,
+which is written last.
 
 Coverage
 --------
@@ -1353,10 +1407,14 @@ The following are not exercised by any top-level test:
   is found, and a feedback frame whose session entry is uncorrectable, whose
   outcome the specification does not give;
 * a full-bucket reject on the intermediate and maximum builds;
-* session reset while traffic is in flight, and host writes to live tables
-  other than the inbound sequence and exposure entries of
-  ``host_write_order_sweep`` (the model treats them as taking effect at
-  their write cycle);
+* host writes to live tables other than the inbound sequence and exposure
+  entries of ``host_write_order_sweep`` and the session entries of a
+  session reset (the model treats them as taking effect at their write
+  cycle);
+* the inbound, feedback and throttle entries left by a session reset with
+  messages in flight;
+* counters other than ``CNT_ORD_RX``, ``CNT_REJECTED`` and
+  ``CNT_ECC_SINGLE`` read in their counting cycle;
 * a swap while messages are in flight on the maximum build.
 * a double-bit error in a position key word found by the scrubber, whose
   owner is unknown;
