@@ -1129,7 +1129,9 @@ and a half with two pytest workers.
        stream must continue the old run and restart from 1 at most once.
        After the reset, the exchange and client entries must read one past
        the last number stamped after the restart, or 1 when no order took a
-       number after it
+       number after it. The inbound and feedback entries must read 1,
+       because an order that meets the reset inbound entry is rejected on
+       its old number and leaves the entry alone
 
 The scoreboard reads counters only when no traffic is in flight, and the
 model applies a session reset at its write cycle, so these three tests
@@ -1411,8 +1413,7 @@ The following are not exercised by any top-level test:
   entries of ``host_write_order_sweep`` and the session entries of a
   session reset (the model treats them as taking effect at their write
   cycle);
-* the inbound, feedback and throttle entries left by a session reset with
-  messages in flight;
+* the throttle entry left by a session reset with messages in flight;
 * counters other than ``CNT_ORD_RX``, ``CNT_REJECTED`` and
   ``CNT_ECC_SINGLE`` read in their counting cycle;
 * a swap while messages are in flight on the maximum build.

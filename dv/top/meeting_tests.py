@@ -1501,6 +1501,13 @@ async def session_reset_in_flight(dut):
             assert status == msg.STATUS_OK and words[0] == expected, \
                 f"offset {offset}: {stream} entry reads {words} (status {status}) after stamps {numbers}, " \
                 f"expected {expected}"
+
+        # Check that no order in flight wrote its inbound number back over the reset
+        # Every order carries an old number, so one that met the reset entry was rejected and left it at 1.
+        for table in (msg.TBL_INBOUND_SEQ, msg.TBL_FEEDBACK_SEQ):
+            status, words = await tb.table_read(table, session, words=1)
+            assert status == msg.STATUS_OK and words[0] == 1, \
+                f"offset {offset}: table {table} entry reads {words} (status {status}) after the reset, expected 1"
         tb.log.info("write minus first c0 %+d, idle at c0 %+d: outcomes %s, stamped %s",
                     -offset, idle - c0, outcomes, stamps)
     check_monitor(tb)
