@@ -7,6 +7,7 @@ from collections import deque
 import cocotb
 
 from ord_bench import (
+    C_OP,
     CAUSE_AGE_EXPIRED,
     CAUSE_ECC_DOUBLE,
     CAUSE_ECC_SINGLE,
@@ -1329,6 +1330,136 @@ async def test_mass_cancel_scopes(dut):
     await bench.run_until_idle()
     bench.check(late.result.get("applied") == 1 and not bench.model.entries, f"late answer {late.result}")
     bench.scan_tables()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel_boundary(dut):
+    """A request that reaches the walker in the boundary cycle still waits for an order committed just before it."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    last = bench.num_orders - 1
+    lead = 16
+    key = (6, 76000)
+
+    # Find the walker issuing a slot a few read cycles short of the pass end
+    while not (int(dut.walk_issue.value) and int(dut.walk_slot.value) == last - lead):
+        await bench.step()
+    bench.log.info("walker issued slot %d in cycle %d", last - lead, bench.cycle)
+
+    # Take the read cycle of the last slot with a new order of the scope
+    # The walker then issues the last slot one read cycle later, so the order
+    # commits two cycles before the boundary, the latest an order can commit
+    # before a kill written in the cycle before the boundary.
+    order_issue = bench.cycle + 2 * lead
+    message = bench.send_order(OPK_NEW, key, account=33, c0=order_issue - C_OP)
+    bench.check(message.c0 + C_OP == order_issue, f"order op placed in {message.c0 + C_OP}, wanted {order_issue}")
+    last_issue = order_issue + 2
+    boundary = last_issue + 4
+    await bench.step(last_issue - bench.cycle)
+    bench.check(int(dut.walk_issue.value) and int(dut.walk_slot.value) == last,
+                f"walker not issuing slot {last} in cycle {bench.cycle}")
+
+    # Raise mc_valid in the boundary cycle
+    await bench.step(boundary - 1 - bench.cycle)
+    bench.mass_cancel(1, key[0])
+    await bench.step()
+    bench.check(int(dut.walk_done.value) == 1 and int(dut.mc_valid.value) == 1,
+                f"mc_valid not in the boundary cycle {boundary}")
+    bench.check(key in bench.model.entries, f"order {key} not in the table at the boundary")
+    await bench.step()
+    bench.check(int(dut.mc_session_pending.value) >> key[0] & 1, "session not pending after the boundary")
+    slot = bench.slot_of(key)
+    bench.log.info("order in data slot %s, committed in cycle %d, boundary in cycle %d",
+                   slot and slot[0], order_issue + 4, boundary)
+
+    # Hold the scope for a whole pass while the order waits for its answer
+    done, _ = await run_mass_cancel(bench, sweep + 40)
+    bench.check(done is None, f"scope done in {done} with order {key} pending new")
+    bench.check(not bench.gc_pushes, f"generated cancel for an order pending new {bench.gc_pushes}")
+
+    # Acknowledge the order, then answer its generated cancel
+    answers = [bench.send_match(MK_ACK_NEW, key)]
+    done, cancels = await run_mass_cancel(bench, 3 * sweep, answer=MK_CANCEL_ACK)
+    answers += cancels
+    pushed = [(pushed_key, code) for _, pushed_key, code in bench.gc_pushes]
+    bench.check(pushed == [(key, 1)], f"generated cancels {pushed}, expected one for {key} with scope 1")
+    check_done_after(bench, "boundary request", done, answers, sweep)
+    bench.check(not bench.model.entries, f"left {list(bench.model.entries)}")
+    bench.log.info("order cancelled in cycle %s, scope done in cycle %s",
+                   bench.gc_pushes[0][0] if bench.gc_pushes else None, done)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel_boundary_restart(dut):
+    """A pending scope restarted in the boundary cycle finishes one pass later than it would have."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    last = bench.num_orders - 1
+    lead = 16
+    session = 9
+
+    # Request an empty session in the middle of a pass
+    while not (int(dut.walk_issue.value) and int(dut.walk_slot.value) == last - lead):
+        await bench.step()
+    first_boundary = bench.cycle + 2 * lead + 4
+    bench.mass_cancel(1, session)
+    await bench.step(first_boundary - bench.cycle)
+    bench.check(int(dut.walk_done.value) == 1, f"no walker op at X2 in the boundary cycle {first_boundary}")
+    bench.check(not bench.mc_done_cycles, f"scope done in {bench.mc_done_cycles} in the pass of its request")
+
+    # Restart it in the boundary at which it would be done
+    boundary = first_boundary + sweep
+    await bench.step(boundary - 1 - bench.cycle)
+    bench.mass_cancel(1, session)
+    await bench.step()
+    bench.check(int(dut.walk_done.value) == 1 and int(dut.mc_valid.value) == 1,
+                f"mc_valid not in the boundary cycle {boundary}")
+    bench.log.info("session %d requested before cycle %d, restarted in boundary cycle %d",
+                   session, first_boundary, boundary)
+
+    # Expect it done at the end of the pass that starts at the restart
+    done, _ = await run_mass_cancel(bench, 2 * sweep)
+    bench.check(done == boundary + sweep + 1, f"restarted scope done in {done}, expected {boundary + sweep + 1}")
+    bench.check(not bench.gc_pushes, f"generated cancels {bench.gc_pushes} for an empty scope")
+    bench.log.info("restarted scope done in cycle %s", done)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mass_cancel_boundary_poison(dut):
+    """A request in the boundary cycle of a poisoned last slot waits until the slot reads cleanly."""
+    bench = await new_bench(dut)
+    sweep = 2 * bench.num_orders
+    last = bench.num_orders - 1
+    lead = 16
+    session = 9
+    await bench.flip(bench.data_ram(), last, 0, [2, 11])
+    bench.log.info("double-bit error planted in the state word of slot %d", last)
+
+    # Request a session in the boundary cycle that visits the poisoned slot
+    while not (int(dut.walk_issue.value) and int(dut.walk_slot.value) == last - lead):
+        await bench.step()
+    boundary = bench.cycle + 2 * lead + 4
+    await bench.step(boundary - 1 - bench.cycle)
+    bench.mass_cancel(1, session)
+    await bench.step()
+    bench.check(int(dut.walk_done.value) == 1 and int(dut.walk_poison.value) == 1 and int(dut.mc_valid.value) == 1,
+                f"mc_valid not in the boundary cycle {boundary} of the poisoned slot")
+
+    # Hold the scope while the slot stays unreadable
+    done, _ = await run_mass_cancel(bench, 2 * sweep + 40)
+    bench.check(done is None and int(dut.mc_busy.value) == 1, f"done in {done} with slot {last} poisoned")
+    bench.check(len(bench.faults_of(CAUSE_ECC_DOUBLE)) >= 2, "uncorrectable error of the walked slot not raised")
+
+    # Restore the word, after which the scope finishes within two passes
+    await bench.flip(bench.data_ram(), last, 0, [2, 11])
+    start = bench.cycle
+    done, _ = await run_mass_cancel(bench, 2 * sweep + 40)
+    bench.check(done is not None and not bench.gc_pushes and int(dut.mc_session_pending.value) == 0,
+                f"slot restored in {start}, done in {done}")
+    bench.log.info("slot restored in cycle %d, scope done in cycle %s", start, done)
     bench.finish()
 
 
