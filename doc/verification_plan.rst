@@ -510,6 +510,18 @@ the unit's own model:
   second cancel, and the late answer deletes the order;
 * ``test_mass_cancel_poison``: a double-bit error in an order of a pending
   session holds every pending scope until a clear way removes the entry;
+* ``test_mass_cancel_boundary``: a new order is committed two cycles before
+  a pass boundary into slot 0, and ``mc_valid`` for its session arrives in
+  the boundary cycle. The scope must stay pending through the next pass while
+  the order waits for its answer, and be done only after the order is
+  acknowledged and its one generated cancel is answered;
+* ``test_mass_cancel_boundary_restart``: an empty pending session restarted
+  by ``mc_valid`` in the boundary at which it would be done. It must be done
+  exactly one pass (2 × ``NUM_ORDERS`` cycles without traffic) later;
+* ``test_mass_cancel_boundary_poison``: ``mc_valid`` in the boundary cycle
+  of a last slot whose state word has a double-bit error. The scope stays
+  pending for two passes and is done within two passes of the word being
+  restored;
 * ``test_age_off``: queued requests dropped by a write of 0 to
   ``AGE_TIMEOUT``, with a new timeout written four cycles later. No expiry
   fault follows, and a mass cancel over those orders stays pending until
@@ -935,6 +947,10 @@ and a half with two pytest workers.
    * - ``MC_CMD`` for a scope that is already pending
      - Mass cancel
      - ``mass_cancel_restart``, ``mass_cancel_restart_before_boundary``
+   * - An order accepted just ahead of the kill of an ``MC_CMD`` written in
+       the cycle before a pass boundary
+     - State sampled by a message (kill and reject-new), Mass cancel
+     - ``mass_cancel_order_before_boundary``
    * - ``MC_CMD`` for several scopes within one pass
      - Mass cancel
      - ``mass_cancel_many_scopes``
@@ -1028,6 +1044,15 @@ and a half with two pytest workers.
        before the boundary is not checked
    * - ``mass_cancel_restart_before_boundary[min]``
      - The same run with that restart checked
+   * - ``mass_cancel_order_before_boundary[min]``
+     - A pass boundary is found as in ``mass_cancel_restart``. A new order
+       of session 1 is sent so that its op takes the read cycle in which the
+       walker would issue the last slot, which moves the boundary out by two
+       cycles. ``MC_CMD`` for session 1 is written in the cycle before that
+       boundary, and for an empty control session two cycles earlier. The
+       order must be forwarded, and the control scope must be done with the
+       interrupt two cycles after the end of the next pass. Session 1 must
+       still be pending then, because its order waits for an answer
    * - ``host_write_order_sweep[min]``
      - A host write of a session's inbound sequence entry (to 50), then of
        its account's exposure entry, with an order of that session at

@@ -569,6 +569,65 @@ async def mass_cancel_restart_before_boundary(dut):
     await run_mass_cancel_restart(dut, strict=True)
 
 
+@cocotb.test()
+async def mass_cancel_order_before_boundary(dut):
+    """An order that escapes a kill written the cycle before a boundary holds its scope through the next pass."""
+    config = standard_config(sessions=4, instruments=2)
+    tb = await bring_up(dut, config, seed=207)
+    client = Client(tb, tb.rng)
+    trace = {}
+    stop = {"done": False}
+    cocotb.start_soon(record_pin(tb, trace, stop))
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_MASS_CANCEL)
+    await tb.write(msg.REG_IRQ_STATUS, 0x1F)
+    period = 2 * tb.num_orders
+    target, control, empty = 1, 2, 20
+
+    # Find a pass boundary from a scope that holds no order
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | empty << 16)
+    written = tb.epoch.apb[-1].cycle
+    while first_level(trace, 1, written) is None:
+        if tb.cycle > written + 2 * period + 100:
+            raise AssertionError(f"scope of session {empty} not done within two passes of cycle {written}")
+        await tb.cycles(64)
+    rise = first_level(trace, 1, written)
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    next_boundary = rise - 2 + period
+    tb.log.info("MC_CMD in cycle %d done with the interrupt in cycle %d; next boundary in cycle %d",
+                written, rise, next_boundary)
+
+    # Send an order whose op takes the read cycle of the last slot
+    # Its commit then lands two cycles before the boundary, which moves out by
+    # one read cycle, and its c0 is one admission slot ahead of the kill.
+    boundary = next_boundary + 2
+    order = client.new(target, 1, msg.BUY, 100, 10)
+    sending = cocotb.start_soon(client.send_at(order, next_boundary - 16))
+
+    # Write the control scope two cycles before the target, and the target the cycle before the boundary
+    await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | control << 16, cycle=boundary - 3)
+    done, _, refused = await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | target << 16, cycle=boundary - 1)
+    assert not refused, f"MC_CMD for session {target} got pslverr"
+    await sending
+    c0 = tb.epoch.orders[-1].beats[0][-1]
+    tb.log.info("order c0 in cycle %d, target MC_CMD in cycle %d, boundary expected in cycle %d", c0, done, boundary)
+
+    # Read the pending word around the end of the first pass that counts for both
+    await tb.wait_cycle(boundary + period + 60)
+    pending = await tb.read(msg.REG_MC_SESSION_PENDING)
+    result = outcome(tb, order)
+    stop["done"] = True
+    rises = [cycle for cycle in sorted(trace) if cycle > done and trace[cycle] and not trace.get(cycle - 1, 1)]
+    tb.log.info("order outcome %s, pending word 0x%x, interrupt rose in cycles %s", result, pending, rises)
+    assert c0 <= done - 15, f"order c0 {c0} is not before the kill written in cycle {done}"
+    assert result == "forward", f"order ahead of the kill gave {result}"
+    assert rises and rises[0] == boundary + period + 2, (
+        f"control scope done with the interrupt in {rises[:1]}, expected {boundary + period + 2}")
+    assert not pending >> control & 1, f"control session {control} still pending"
+    assert pending >> target & 1, f"session {target} done with its order {order.clord} open"
+    await tb.read_state(config)
+    tb.finish()
+
+
 async def host_write_trial(tb, client, session, distance, table, words):
     """Write a live entry with TBL_CMD at a distance from an order's c0 and return the cycles and the order."""
     await tb.set_window(session, 0)
