@@ -946,7 +946,8 @@ and a half with two pytest workers.
      - ``command_busy_sweep``
    * - ``MC_CMD`` for a scope that is already pending
      - Mass cancel
-     - ``mass_cancel_restart``, ``mass_cancel_restart_before_boundary``
+     - ``mass_cancel_restart``, ``mass_cancel_restart_before_boundary``,
+       ``mass_cancel_restart_at_boundary``
    * - An order accepted just ahead of the kill of an ``MC_CMD`` written in
        the cycle before a pass boundary
      - State sampled by a message (kill and reject-new), Mass cancel
@@ -1044,6 +1045,28 @@ and a half with two pytest workers.
        before the boundary is not checked
    * - ``mass_cancel_restart_before_boundary[min]``
      - The same run with that restart checked
+   * - ``mass_cancel_restart_at_boundary[min]``
+     - A scope with no orders is requested so that it will be done at a
+       chosen boundary, and is requested again from 4 cycles before to 5
+       after that boundary, each offset twice. Every restart gets a boundary
+       at which no other scope is done, so the interrupt there belongs to
+       it alone. Boundary 0 is placed two cycles before the interrupt of a
+       first empty scope, and every later one a pass of 8192 cycles on. The
+       pending word is read every other cycle from 8 cycles before to 10
+       after each boundary, with the two runs of an offset read on opposite
+       cycles, and once in the middle of each pass. A restart before the
+       boundary must keep the bit set, raise no interrupt there and be done
+       at the next boundary. A restart in the boundary cycle must keep the
+       bit set, raise the interrupt at that boundary and be done two
+       boundaries on. A later restart must show the bit clear from the
+       cycle after the boundary through the cycle of its own write, raise
+       the interrupt there and be done two boundaries on. The bit must
+       clear in the cycle after the done boundary and the interrupt must
+       rise a cycle later.
+       Note that a read returns the bit of its setup cycle and the restart
+       takes the bus, so the bit is never read in the cycle of the restart
+       or the two cycles before it. This hides the clear cycles of restarts
+       1 to 3 cycles after the boundary
    * - ``mass_cancel_order_before_boundary[min]``
      - A pass boundary is found as in ``mass_cancel_restart``. A new order
        of session 1 is sent so that its op takes the read cycle in which the

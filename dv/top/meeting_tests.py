@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from fault_tests import CODE_BITS, INBOUND_SEQ_RAM, Backdoor, counter_address, plant
-from harness import Account, Instrument, Session, TestbenchError, bring_up, standard_config
+from harness import Account, Instrument, Session, TestbenchError, bring_up, build_sizes, standard_config
 from model import messages as msg
 from traffic import Client, Exchange, ExchangeOrder
 
@@ -22,6 +22,14 @@ POP_OFFSETS = range(-4, 5)
 ERRLOG_DEPTH = 16
 IRQ_OFFSETS = range(-5, 6)
 RESTART_OFFSETS = (-64, -16, -7, -5, -3, -1, 1, 3, 16, 64)
+AT_BOUNDARY_TRIALS = [
+    (0, 0), (-1, 0), (1, 0), (-2, 0), (2, 0), (-3, 0), (3, 0), (-4, 0),
+    (0, 1), (-1, 1), (1, 1), (-2, 1), (2, 1), (-3, 1), (3, 1), (-4, 1),
+    (4, 0), (5, 0), (4, 1), (5, 1),
+]
+RESTART_FIRST_SESSION = 8
+WINDOW_BEFORE = 8
+WINDOW_AFTER = 10
 HOST_WRITE_OFFSETS = range(-20, 26, 2)
 FAULT_OFFSETS = range(-3, 4)
 PAIR_SPACINGS = range(8, 26, 2)
@@ -568,6 +576,209 @@ async def mass_cancel_restart(dut):
 @cocotb.test()
 async def mass_cancel_restart_before_boundary(dut):
     await run_mass_cancel_restart(dut, strict=True)
+
+
+class BoundaryRestart:
+    """One scope done at a boundary and requested again close to it."""
+
+    def __init__(self, offset, phase):
+        self.offset = offset
+        self.phase = phase
+        self.session = None
+        self.pass_index = None
+        self.first_write = None
+        self.restart = None
+
+    def done_pass(self):
+        return self.pass_index + (2 if self.offset >= 0 else 1)
+
+    def interrupt_passes(self):
+        if self.offset >= 0:
+            return {self.pass_index, self.done_pass()}
+        return {self.done_pass()}
+
+    def label(self):
+        return f"session {self.session} restarted {self.offset:+d} cycles from boundary {self.pass_index}"
+
+
+def schedule_restarts(offsets, first_pass):
+    """Give every restart a boundary of its own at which no other scope is done.
+
+    A restart in the boundary cycle or later also ends the earlier command, so
+    it sets the interrupt at its own boundary and again two passes on. One
+    before the boundary sets it once, a pass on. Each is paired with one of
+    the other kind, so a pair takes three passes.
+    """
+    later = [BoundaryRestart(offset, phase) for offset, phase in offsets if offset >= 0]
+    before = [BoundaryRestart(offset, phase) for offset, phase in offsets if offset < 0]
+    placed = []
+    blocked = set()
+    index = first_pass
+    previous = None
+    while later or before:
+        if index in blocked:
+            previous = None
+            index += 1
+            continue
+        if previous is not None and previous.offset >= 0 and before:
+            trial = before.pop(0)
+        elif later:
+            trial = later.pop(0)
+        else:
+            trial = before.pop(0)
+        trial.pass_index = index
+        trial.session = RESTART_FIRST_SESSION + len(placed)
+        blocked |= trial.interrupt_passes()
+        placed.append(trial)
+        previous = trial
+        index += 1
+    return placed
+
+
+def expected_pending(trial, cycle, boundary_of):
+    """Pending bit of a trial's session in a cycle, from the rule of the Mass cancel section."""
+    boundary = boundary_of(trial.pass_index)
+    if cycle <= trial.first_write or cycle > boundary_of(trial.done_pass()):
+        return 0
+    if trial.offset >= 1 and boundary < cycle <= trial.restart:
+        return 0
+    return 1
+
+
+def window_transfers(boundary, phase, trial):
+    """Cycles, addresses and write values of the transfers around one boundary, None for a read."""
+    transfers = []
+    taken = set()
+    if trial is not None:
+        transfers.append((trial.restart, msg.REG_MC_CMD, msg.MC_SESSION | trial.session << 16))
+        taken = {trial.restart - 1, trial.restart, trial.restart + 1}
+    for cycle in range(boundary - WINDOW_BEFORE, boundary + WINDOW_AFTER + 1):
+        if (cycle - boundary - phase) % 2 == 0 and cycle not in taken:
+            transfers.append((cycle, msg.REG_MC_SESSION_PENDING, None))
+    return sorted(transfers)
+
+
+@cocotb.test()
+async def mass_cancel_restart_at_boundary(dut):
+    config = standard_config(sessions=4, instruments=2)
+    period = 2 * build_sizes()[2]
+    trials = schedule_restarts(AT_BOUNDARY_TRIALS, 2)
+    last_pass = max(trial.done_pass() for trial in trials)
+    tb = await bring_up(dut, config, seed=220, watchdog_cycles=(last_pass + 4) * period + 60_000)
+    trace = {}
+    stop = {"done": False}
+    cocotb.start_soon(record_pin(tb, trace, stop))
+    await tb.write(msg.REG_IRQ_ENABLE, IRQ_MASS_CANCEL)
+    await tb.write(msg.REG_IRQ_STATUS, 0x1F)
+
+    # Find boundary 0 from a scope that holds no order
+    locator = 40
+    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | locator << 16)
+    written = tb.epoch.apb[-1].cycle
+    while first_level(trace, 1, written) is None:
+        if tb.cycle > written + 2 * period + 100:
+            raise AssertionError(f"scope of session {locator} not done within two passes of cycle {written}")
+        await tb.cycles(64)
+    origin = first_level(trace, 1, written) - 2
+    await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
+    tb.log.info("boundary 0 in cycle %d; %d restarts over boundaries 2 to %d", origin, len(trials), last_pass)
+
+    def boundary_of(index):
+        return origin + index * period
+
+    # Plan the earlier command of each scope in the middle of the pass before its counting pass
+    by_pass = {trial.pass_index: trial for trial in trials}
+    for trial in trials:
+        trial.first_write = boundary_of(trial.pass_index - 2) + period // 2
+        trial.restart = boundary_of(trial.pass_index) + trial.offset
+    interrupts = set()
+    for trial in trials:
+        interrupts |= trial.interrupt_passes()
+    done_by_pass = {}
+    for trial in trials:
+        done_by_pass.setdefault(trial.done_pass(), trial)
+
+    # Walk the boundaries in turn
+    reads = []
+    irq_reads = {}
+    for index in range(last_pass + 1):
+        boundary = boundary_of(index)
+        trial = by_pass.get(index)
+        if index > 0:
+            if trial is not None:
+                phase = trial.phase
+            elif index in done_by_pass:
+                phase = done_by_pass[index].phase
+            else:
+                phase = index & 1
+
+            # Poll the pending word around the boundary, with the restart in its cycle
+            # A read shows the bit as it stood in its setup cycle, so each is kept under that cycle.
+            for cycle, address, value in window_transfers(boundary, phase, trial):
+                done, data, refused = await apb_raw(tb, address, value, cycle=cycle)
+                if value is None:
+                    reads.append((done - 1, data))
+                else:
+                    assert not refused, f"{trial.label()}: MC_CMD got pslverr"
+
+            # Read and clear the interrupt after the window
+            _, status, _ = await apb_raw(tb, msg.REG_IRQ_STATUS, cycle=boundary + WINDOW_AFTER + 2)
+            irq_reads[index] = status & IRQ_MASS_CANCEL
+            await apb_raw(tb, msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL, cycle=boundary + WINDOW_AFTER + 4)
+            if trial is not None:
+                tb.log.info("boundary %d in cycle %d: %s, phase %d", index, boundary, trial.label(), trial.phase)
+
+        # Write the earlier command of the scope two boundaries on
+        early = by_pass.get(index + 2)
+        if early is not None:
+            _, _, refused = await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | early.session << 16,
+                                          cycle=early.first_write)
+            assert not refused, f"first MC_CMD for session {early.session} got pslverr"
+
+        # Read the pending word once more in the middle of the pass
+        done, data, _ = await apb_raw(tb, msg.REG_MC_SESSION_PENDING, cycle=boundary + period // 2 + 8)
+        reads.append((done - 1, data))
+
+    await tb.cycles(WINDOW_AFTER + 8)
+    stop["done"] = True
+
+    # Compare each read and the interrupt with the rule
+    failures = []
+    for trial in trials:
+        mismatches = []
+        for cycle, value in reads:
+            expected = expected_pending(trial, cycle, boundary_of)
+            if value >> trial.session & 1 != expected:
+                mismatches.append((cycle, expected))
+        boundary = boundary_of(trial.pass_index)
+        clear = [cycle - boundary for cycle, value in reads
+                 if boundary - WINDOW_BEFORE <= cycle <= boundary + WINDOW_AFTER and not value >> trial.session & 1]
+        after = [cycle for cycle, value in reads if cycle > trial.restart and not value >> trial.session & 1]
+        ended = divmod(after[0] - origin, period) if after else None
+        tb.log.info("%s, phase %d: clear around it at %s, interrupt there %s, first clear after the restart %s",
+                    trial.label(), trial.phase, clear, boundary + 2 in trace and trace[boundary + 2] == 1,
+                    f"at boundary {ended[0]} {ended[1]:+d}" if ended else "never")
+        for cycle, expected in mismatches:
+            failures.append(f"{trial.label()} (MC_CMD in cycle {trial.restart}): pending bit of cycle {cycle} "
+                            f"expected {expected}, read {1 - expected} by the transfer completing in cycle {cycle + 1}")
+    rises = sorted(cycle for cycle in trace if cycle > origin + 4 and trace[cycle] and not trace.get(cycle - 1, 1))
+    expected_rises = sorted(boundary_of(index) + 2 for index in interrupts)
+    tb.log.info("interrupt rose in cycles %s, expected %s", rises, expected_rises)
+    for cycle in sorted(set(rises) ^ set(expected_rises)):
+        index, offset = divmod(cycle - 2 - origin, period)
+        suspects = [trial.label() for trial in trials if index in (trial.pass_index, trial.done_pass())]
+        failures.append(f"interrupt {'rose' if cycle in rises else 'expected'} in cycle {cycle} "
+                        f"(boundary {index} {offset:+d}), scopes near it: {suspects}")
+    for index, status in sorted(irq_reads.items()):
+        if bool(status) != (index in interrupts):
+            failures.append(f"IRQ_STATUS bit 3 read {int(bool(status))} after boundary {index}, "
+                            f"expected {int(index in interrupts)}")
+    for text in failures:
+        tb.log.error("%s", text)
+    assert not failures, f"{len(failures)} mismatches with the restart rule, first: {failures[0]}"
+    check_monitor(tb)
+    await tb.read_state(config)
+    tb.finish()
 
 
 @cocotb.test()

@@ -31,6 +31,7 @@ CASES = [
     ("meeting_tests", "irq_clear_sweep", "min", None),
     ("meeting_tests", "mass_cancel_restart", "min", None),
     ("meeting_tests", "mass_cancel_restart_before_boundary", "min", None),
+    ("meeting_tests", "mass_cancel_restart_at_boundary", "min", None),
     ("meeting_tests", "mass_cancel_order_before_boundary", "min", None),
     ("meeting_tests", "host_write_order_sweep", "min", None),
     ("meeting_tests", "reset_first_access", "min", None),
