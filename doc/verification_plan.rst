@@ -1041,8 +1041,9 @@ and a half with two pytest workers.
        of the following pass, and one requested after it a pass later. The
        pending word is read every other cycle around both boundaries, and
        the pending bit must clear in the cycle after the boundary, which
-       is two cycles before the interrupt. The restart written in the cycle
-       before the boundary is not checked
+       is one cycle before the interrupt. The offsets step by two cycles,
+       so no restart is written in the boundary cycle itself. The restart
+       written in the cycle before the boundary is not checked
    * - ``mass_cancel_restart_before_boundary[min]``
      - The same run with that restart checked
    * - ``mass_cancel_restart_at_boundary[min]``

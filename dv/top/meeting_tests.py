@@ -532,13 +532,15 @@ async def run_mass_cancel_restart(dut, strict):
         restarts[session] = done - boundary - period
 
     # Read the pending word closely around the next two boundaries
+    # Each read is kept under its setup cycle, the cycle whose bit it returns. The reads go through
+    # apb_raw because the record of a cocotbext-apb read can land after the master returns.
     reads = []
     for ends in (2, 3):
         edge = boundary + ends * period
         await tb.wait_cycle(edge - 40)
         while tb.cycle < edge + 40:
-            value = await tb.read(msg.REG_MC_SESSION_PENDING)
-            reads.append((tb.epoch.apb[-1].cycle, value))
+            done, value, _ = await apb_raw(tb, msg.REG_MC_SESSION_PENDING)
+            reads.append((done - 1, value))
         await tb.write(msg.REG_IRQ_STATUS, IRQ_MASS_CANCEL)
     stop["done"] = True
     rises = [cycle for cycle in sorted(trace) if trace[cycle] and not trace.get(cycle - 1, 1)]
@@ -550,11 +552,12 @@ async def run_mass_cancel_restart(dut, strict):
         clear = [cycle for cycle, value in reads if not value >> session & 1]
         ends[session] = clear[0] if clear else None
     tb.log.info("restart offsets %s; first read with the bit clear %s", restarts, ends)
-    # The pending bits clear in the cycle after the boundary and the interrupt follows a cycle later,
-    # so a restart at delta -2 is written in the boundary cycle itself
+    # Check each restart against the boundary two cycles before the interrupt
+    # The offsets step by two, so no restart falls in the boundary cycle itself (delta -2), and the loose
+    # run leaves out the cycle before it (delta -3).
     for session in list(targets) + [control]:
         delta = restarts.get(session, -period)
-        if delta == -2 or (not strict and delta == -3):
+        if not strict and delta == -3:
             continue
         passes = 2 if delta < -2 else 3
         edge = boundary + passes * period
