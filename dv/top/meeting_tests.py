@@ -676,8 +676,7 @@ async def mass_cancel_restart_at_boundary(dut):
 
     # Find boundary 0 from a scope that holds no order
     locator = 40
-    await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | locator << 16)
-    written = tb.epoch.apb[-1].cycle
+    written, _, _ = await apb_raw(tb, msg.REG_MC_CMD, msg.MC_SESSION | locator << 16)
     while first_level(trace, 1, written) is None:
         if tb.cycle > written + 2 * period + 100:
             raise AssertionError(f"scope of session {locator} not done within two passes of cycle {written}")
