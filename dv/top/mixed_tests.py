@@ -1,0 +1,443 @@
+"""Mixed-feature stress at the top level."""
+
+import cocotb
+
+from fault_tests import (
+    EXPOSURE_RAM,
+    Backdoor,
+    FaultPlan,
+    FaultScoreboard,
+    active_bank,
+    plant,
+    quiesce,
+    read_log,
+    recover_command,
+    reference_ram,
+    reject_new_address,
+    subset,
+)
+from harness import Account, Instrument, Session, TestbenchError, account_words, bring_up, burst_pause, \
+    instrument_words, standard_config
+from model import messages as msg
+from traffic import Client, Exchange, RandomRequests
+
+SEEDS = (401, 402)
+WATCHDOG_CYCLES = 240_000
+MASS_CANCEL_LIMIT = 120_000
+
+# Roles of sessions, accounts and instruments
+THROTTLED_SESSION = 4
+DISABLED_SESSION = 15
+KILLED_SESSION = 9
+KILLED_ACCOUNT = 5
+CANCELLED_SESSION = 3
+POISONED_ACCOUNT = 6
+SNAPSHOT_ACCOUNT = 2
+RESTRICTED_INSTRUMENT = 7
+DISABLED_INSTRUMENT = 11
+POISONED_INSTRUMENT = 5
+SWAPPED_INSTRUMENTS = (0, 1, 2, 3)
+SWAPPED_ACCOUNTS = (2, 3)
+
+# Open buy high word of an exposure entry, zero while notionals stay below 2^32
+OPEN_BUY_HIGH = 1
+POISON_BITS = (4, 21)
+
+
+def stress_config():
+    config = standard_config(
+        sessions=16,
+        instruments=16,
+        instrument=lambda: Instrument(low=1000, high=2000, max_quantity=400),
+        account=lambda: Account(buy_limit=90_000_000, sell_limit=90_000_000, max_notional=700_000,
+                                max_long=20_000, max_short=20_000),
+    )
+    config.sessions[THROTTLED_SESSION] = Session(account=THROTTLED_SESSION // 2, burst=2, interval=64)
+    config.sessions[DISABLED_SESSION].enabled = False
+    config.instruments[RESTRICTED_INSTRUMENT].restricted = True
+    config.instruments[DISABLED_INSTRUMENT].enabled = False
+    return config
+
+
+class StressExchange(Exchange):
+    """Exchange that also cancels orders on its own and can hold back the answers of some sessions.
+
+    Orders of the resting sessions are seldom filled, so that they stay open for the mass cancel.
+    """
+
+    def __init__(self, tb, rng, own_cancel=0.04, resting=(), **options):
+        self.own_cancel = own_cancel
+        self.resting = set(resting)
+        self.paused = set()
+        super().__init__(tb, rng, **options)
+
+    def on_output(self, stream, frame):
+        if stream != "m_exch":
+            return
+        message = msg.decode(frame.data)
+        fill = self.fill
+        if message.session in self.resting:
+            self.fill = 0.05
+        super().on_output(stream, frame)
+        self.fill = fill
+        if message.type == msg.NEW and self.rng.random() < self.own_cancel:
+            self.schedule(self.tb.cycle + self.rng.randint(40, 400), ("own cancel", (message.session, message.clord),
+                                                                      None))
+
+    def act(self, action):
+        kind, key, _ = action
+        if key[0] in self.paused:
+            self.schedule(self.tb.cycle + 16, action)
+            return
+        if kind == "own cancel":
+            order = self.book.get(key)
+            if order is not None and order.live and order.acked:
+                order.live = False
+                self.send(self.feedback(msg.CANCEL_ACK, order))
+            return
+        super().act(action)
+
+
+class StressRequests(RandomRequests):
+    """Random requests that also reuse a recent client order ID now and then.
+
+    Sessions in held send new orders only, so that their open orders are left to the mass cancel.
+    """
+
+    def __init__(self, *args, duplicate=0.03, **options):
+        super().__init__(*args, **options)
+        self.duplicate = duplicate
+        self.held = set()
+
+    def next(self):
+        message, advances = super().next()
+        while message.session in self.held and message.type != msg.NEW:
+            message, advances = super().next()
+        sent = self.sent.get(message.session)
+        if message.type == msg.NEW and sent and len(sent) > 1 and self.rng.random() < self.duplicate:
+            message.clord = self.rng.choice(sent[-6:-1])[0]
+        return message, advances
+
+
+class Traffic:
+    """Keeps s_ord queued so that every admission slot is taken, from the sessions allowed."""
+
+    def __init__(self, tb, client, requests, config):
+        self.tb = tb
+        self.client = client
+        self.requests = requests
+        self.config = config
+        self.running = True
+        self.sent = 0
+        self.task = cocotb.start_soon(self.run())
+
+    def exclude(self, sessions):
+        view = subset(self.config, [s for s in self.config.sessions if s not in sessions], self.config.instruments)
+        self.requests.config = view
+
+    def include_all(self):
+        self.requests.config = self.config
+
+    async def run(self):
+        while self.running:
+            if self.tb.ord_source.count() < 2:
+                message, advances = self.requests.next()
+                self.client.send(message, advance=advances)
+                self.sent += 1
+            await self.tb.cycles(4)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+        self.tb.log.info("%d random requests sent by cycle %d", self.sent, self.tb.cycle)
+
+
+async def backpressure(tb, state):
+    """Alternate random stalls on both outputs with stretches of tready held high."""
+    while state["running"]:
+        tb.set_backpressure(burst_pause(tb.rng, 0.3), burst_pause(tb.rng, 0.3))
+        await tb.cycles(tb.rng.randint(800, 2000))
+        tb.set_backpressure()
+        await tb.cycles(tb.rng.randint(300, 900))
+    tb.set_backpressure()
+
+
+class StressScoreboard(FaultScoreboard):
+    """Takes a restore word by word: a word written back as read stands for the model's word at the snapshot."""
+
+    def table_command(self, value, cycle):
+        if value & 0xF == msg.OP_RESTORE and self.snapshot_read is not None:
+            for word, read in enumerate(self.snapshot_read):
+                if read is not None and self.tbl_data[word] == read:
+                    self.tbl_data[word] = self.snapshot_model[word]
+            self.snapshot_read = None
+        super().table_command(value, cycle)
+
+
+def finish(tb, plan):
+    errors = list(tb.errors)
+    board = None
+    for epoch in tb.epochs:
+        board = StressScoreboard(epoch, tb.num_sessions, tb.num_instruments, tb.num_orders, tb.log, plan)
+        errors += board.run()
+        tb.log.info("epoch %d: %s", epoch.number, board.summary())
+        tb.log.info("epoch %d outcomes: %s", epoch.number, board.coverage())
+    if tb.watchdog_task is not None:
+        tb.watchdog_task.cancel()
+    if errors:
+        raise AssertionError(f"{len(errors)} mismatches, first: {errors[0]}")
+    return board
+
+
+class Host:
+    """Host actions under traffic, one at a time on the APB port."""
+
+    def __init__(self, tb, config, plan, backdoor, client, traffic, exchange):
+        self.tb = tb
+        self.config = config
+        self.plan = plan
+        self.backdoor = backdoor
+        self.client = client
+        self.traffic = traffic
+        self.exchange = exchange
+        self.session_kill = 0
+        self.mass_cancel_cycle = None
+        self.instrument_plant = None
+        self.probe = None
+        self.exposure_plant = None
+        self.done = []
+
+    async def single_bit_errors(self):
+        tb = self.tb
+        bank = await active_bank(tb)
+        targets = [
+            ("session entry", *reference_ram("session", bank, 0), 0),
+            ("instrument entry", *reference_ram("instrument", bank, 1), 1),
+            ("account entry", *reference_ram("account", bank, 1), 6),
+            ("session entry", *reference_ram("session", bank, 8), 0),
+            ("instrument entry", *reference_ram("instrument", bank, 12), 3),
+        ]
+        for label, path, address, column in targets:
+            bit = tb.rng.randrange(39)
+            planted = await plant(tb, self.backdoor, label, path, address, column, [bit])
+            self.plan.count(planted.cycle, "CNT_ECC_SINGLE")
+
+            # Wait for the traffic or the scrubber to write the word back corrected
+            start = tb.cycle
+            while self.backdoor.peek(path, address, column) != planted.original:
+                if tb.cycle - start > 20_000:
+                    raise TestbenchError(f"{label} at {path}[{address}] not corrected within 20,000 cycles")
+                await tb.cycles(8)
+            tb.log.info("%s corrected %d cycles after the flip", label, tb.cycle - start)
+        self.done.append("single-bit errors")
+
+    async def kills(self):
+        tb = self.tb
+        await tb.write(msg.REG_ACCOUNT_KILL, 1 << KILLED_ACCOUNT)
+        self.session_kill |= 1 << KILLED_SESSION
+        await tb.write(msg.REG_SESSION_KILL, self.session_kill)
+        await tb.cycles(tb.rng.randint(200, 600))
+        await tb.write(msg.REG_CONTROL, 1)
+        await tb.cycles(tb.rng.randint(40, 160))
+        await tb.write(msg.REG_CONTROL, 0)
+        await tb.cycles(tb.rng.randint(100, 400))
+        await tb.write(msg.REG_ACCOUNT_KILL, 0)
+        self.session_kill &= ~(1 << KILLED_SESSION)
+        await tb.write(msg.REG_SESSION_KILL, self.session_kill)
+        tb.log.info("kill pulses done by cycle %d", tb.cycle)
+        self.done.append("kills")
+
+    async def swap(self):
+        tb = self.tb
+
+        # Narrow the band of some instruments and the notional of some accounts in the shadow bank
+        for index in SWAPPED_INSTRUMENTS:
+            entry = Instrument(low=1100, high=1900, max_quantity=300)
+            self.config.instruments[index] = entry
+            await tb.table_write(msg.TBL_INSTRUMENT, index, instrument_words(entry))
+        for index in SWAPPED_ACCOUNTS:
+            entry = Account(buy_limit=90_000_000, sell_limit=90_000_000, max_notional=400_000,
+                            max_long=20_000, max_short=20_000)
+            self.config.accounts[index] = entry
+            await tb.table_write(msg.TBL_ACCOUNT, index, account_words(entry))
+        await tb.swap()
+        tb.log.info("bank swap done by cycle %d", tb.cycle)
+
+        # Plant an uncorrectable instrument error in the new active bank
+        bank = await active_bank(tb)
+        path, address = reference_ram("instrument", bank, POISONED_INSTRUMENT)
+        planted = await plant(tb, self.backdoor, "instrument entry", path, address, 1, [3, 17])
+        self.instrument_plant = planted.cycle
+        self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
+        self.plan.logged(planted.cycle)
+        self.done.append("swap")
+
+    async def mass_cancel(self):
+        tb = self.tb
+        self.traffic.requests.held.add(CANCELLED_SESSION)
+        await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | CANCELLED_SESSION << 16)
+        self.session_kill |= 1 << CANCELLED_SESSION
+        self.mass_cancel_cycle = tb.cycle
+        live = [key for key, order in self.exchange.book.items() if key[0] == CANCELLED_SESSION and order.live]
+        tb.log.info("mass cancel of session %d started in cycle %d with %d orders live at the exchange",
+                    CANCELLED_SESSION, tb.cycle, len(live))
+        self.done.append("mass cancel")
+
+    async def poisoned_exposure(self):
+        tb = self.tb
+        sessions = [s for s, entry in self.config.sessions.items() if entry.account == POISONED_ACCOUNT]
+
+        # Quiet the account, so that the flip meets no update in flight
+        self.traffic.exclude(sessions)
+        self.exchange.paused.update(sessions)
+        await tb.cycles(160)
+        planted = await plant(tb, self.backdoor, "exposure entry", EXPOSURE_RAM, POISONED_ACCOUNT, OPEN_BUY_HIGH,
+                              list(POISON_BITS))
+        self.exposure_plant = planted.cycle
+        self.plan.poisoned[POISONED_ACCOUNT] = [[planted.cycle, None]]
+        self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
+        await tb.cycles(24)
+        self.probe = self.client.send(self.client.new(sessions[0], 8, msg.BUY, 1500, 10))
+
+        # Wait for reject-new, then arm
+        start = tb.cycle
+        while not await tb.read(reject_new_address(POISONED_ACCOUNT)) >> POISONED_ACCOUNT & 1:
+            if tb.cycle - start > 2000:
+                raise AssertionError(f"account {POISONED_ACCOUNT} not in reject-new 2,000 cycles after the flip")
+            await tb.cycles(16)
+        tb.log.info("account %d in reject-new by cycle %d", POISONED_ACCOUNT, tb.cycle)
+        await recover_command(tb, msg.RECOVER_ARM | POISONED_ACCOUNT << 16)
+
+        # Snapshot, let the held-back answers arrive, then restore with the flipped word put right
+        await tb.set_window(POISONED_ACCOUNT, 0)
+        status = await tb.command(msg.table_command(msg.OP_SNAPSHOT, msg.TBL_EXPOSURE))
+        words = [await tb.read(msg.REG_TBL_DATA + 4 * word) for word in range(8)]
+        tb.log.info("snapshot of account %d: status %d, words %s", POISONED_ACCOUNT, status,
+                    [hex(word) for word in words])
+        assert status == msg.STATUS_UNCORRECTABLE, f"snapshot of the poisoned entry returned status {status}"
+        self.exchange.paused.difference_update(sessions)
+        await tb.cycles(tb.rng.randint(100, 300))
+        words[OPEN_BUY_HIGH] = 0
+        for word, value in enumerate(words):
+            await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+        tb.tbl_data = list(words)
+        status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+        self.plan.poisoned[POISONED_ACCOUNT][0][1] = tb.cycle
+        assert status == msg.STATUS_OK, f"restore of the poisoned entry returned status {status}"
+        refused = await recover_command(tb, msg.RECOVER_CLEAR | POISONED_ACCOUNT << 16)
+        tb.log.info("account %d restored and cleared by cycle %d, clear refused %d", POISONED_ACCOUNT, tb.cycle,
+                    refused)
+        await tb.cycles(60)
+        self.traffic.include_all()
+        self.done.append("poisoned exposure")
+
+    async def tracked_restore(self):
+        tb = self.tb
+        await tb.set_window(SNAPSHOT_ACCOUNT, 0)
+        status = await tb.command(msg.table_command(msg.OP_SNAPSHOT, msg.TBL_EXPOSURE))
+        words = [await tb.read(msg.REG_TBL_DATA + 4 * word) for word in range(8)]
+        assert status == msg.STATUS_OK, f"snapshot of account {SNAPSHOT_ACCOUNT} returned status {status}"
+        await tb.cycles(tb.rng.randint(200, 600))
+        for word, value in enumerate(words):
+            await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+        tb.tbl_data = list(words)
+        status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
+        assert status == msg.STATUS_OK, f"restore of account {SNAPSHOT_ACCOUNT} returned status {status}"
+        tb.log.info("account %d restored as read by cycle %d", SNAPSHOT_ACCOUNT, tb.cycle)
+        self.done.append("snapshot and restore")
+
+    async def wait_mass_cancel(self):
+        tb = self.tb
+        start = tb.cycle
+        while await tb.read(msg.REG_MC_STATUS) & 1:
+            if tb.cycle - self.mass_cancel_cycle > MASS_CANCEL_LIMIT:
+                raise AssertionError(f"mass cancel still busy {MASS_CANCEL_LIMIT} cycles after its command")
+            await tb.cycles(512)
+        tb.log.info("mass cancel done by cycle %d, %d cycles after its command (waited %d)", tb.cycle,
+                    tb.cycle - self.mass_cancel_cycle, tb.cycle - start)
+
+        # Let the session trade again
+        self.session_kill &= ~(1 << CANCELLED_SESSION)
+        await tb.write(msg.REG_SESSION_KILL, self.session_kill)
+        self.traffic.requests.held.discard(CANCELLED_SESSION)
+
+
+def first_use(tb, since, used):
+    for frame in tb.epoch.orders:
+        if frame.first >= since and used(msg.decode(frame.data)):
+            return frame.first
+    return None
+
+
+async def mixed_stress(dut, seed):
+    config = stress_config()
+    tb = await bring_up(dut, config, seed=seed, watchdog_cycles=WATCHDOG_CYCLES)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    plan.live_snapshots = True
+    client = Client(tb, tb.rng)
+    exchange = StressExchange(tb, tb.rng, delay=(1, 24), fill=0.7, reject_new=0.06, reject_replace=0.1,
+                              resting=(CANCELLED_SESSION,))
+    requests = StressRequests(client, config, tb.rng, tb.num_sessions, tb.num_instruments, book=exchange.book,
+                              cancel=0.15, replace=0.15, malformed=0.02)
+    traffic = Traffic(tb, client, requests, config)
+    pressure = {"running": True}
+    pressure_task = cocotb.start_soon(backpressure(tb, pressure))
+    host = Host(tb, config, plan, backdoor, client, traffic, exchange)
+
+    # Warm up, then run the host actions in a random order
+    await tb.cycles(1500)
+    await host.single_bit_errors()
+    actions = [host.kills, host.swap, host.mass_cancel, host.poisoned_exposure, host.tracked_restore]
+    tb.rng.shuffle(actions)
+    for action in actions:
+        await tb.cycles(tb.rng.randint(200, 1200))
+        tb.log.info("starting %s in cycle %d", action.__name__, tb.cycle)
+        await action()
+    await host.wait_mass_cancel()
+    await tb.cycles(2000)
+
+    # Stop the traffic and settle every answer
+    pressure["running"] = False
+    await pressure_task
+    await quiesce(tb, traffic, exchange)
+    for name, frames in (("s_ord", tb.epoch.orders), ("s_fb", tb.epoch.feedback)):
+        gaps = [b.first - a.first for a, b in zip(frames, frames[1:])]
+        tb.log.info("%s: %d frames, %d of them eight cycles after the previous one", name, len(frames),
+                    gaps.count(8))
+
+    # Place the fault windows that depend on when the traffic reached the planted words
+    probe_c0 = first_use(tb, host.exposure_plant,
+                         lambda m: (m.session, m.seq) == (host.probe.session, host.probe.seq))
+    plan.fault("uncorrectable exposure entry", POISONED_ACCOUNT, host.exposure_plant, probe_c0 + 12 + 16)
+    first = first_use(tb, host.instrument_plant,
+                      lambda m: m.type in (msg.NEW, msg.REPLACE) and m.instrument == POISONED_INSTRUMENT)
+    plan.instrument_errors[POISONED_INSTRUMENT] = (host.instrument_plant, (first or tb.cycle) + 40)
+
+    # Reads of a poisoned exposure entry may each log and count again
+    plan.allow("CNT_ECC_DOUBLE", 64)
+    plan.allow("CNT_FAULTS", 64)
+    plan.allow("ERRLOG_STATUS", 16)
+    await read_log(tb)
+    await tb.read(msg.REG_MC_STATUS)
+    await tb.read(msg.REG_SESSION_KILL)
+    await tb.read(msg.REG_ACCOUNT_KILL)
+    await tb.read(msg.REG_STATUS)
+    await tb.read_state(config)
+    board = finish(tb, plan)
+
+    tb.log.info("host actions in order: %s", ", ".join(host.done))
+    tb.log.info("%d generated cancels, %d outcomes checked at c24 with tready high", tb.generated_cancels,
+                len(board.ready_latencies))
+    assert board.ready_latencies, "no outcome left with its stream ready since c0"
+    assert tb.generated_cancels, "the mass cancel sent no generated cancel"
+
+
+@cocotb.test()
+async def mixed_stress_401(dut):
+    await mixed_stress(dut, SEEDS[0])
+
+
+@cocotb.test()
+async def mixed_stress_402(dut):
+    await mixed_stress(dut, SEEDS[1])
