@@ -307,6 +307,9 @@ class FaultModel(PtrModel):
         planted = self.plan.instrument_errors.get(message.instrument)
         if planted is not None and c0 + 3 > planted[0]:
             lower = [reason for reason in reasons if reason is not None and reason < msg.BAD_INSTRUMENT]
+            # The read that finds the error rejects with table error, which comes before a kill or reject-new
+            if lower and c0 < planted[1] and min(lower) > msg.TABLE_ERROR:
+                return lower + [msg.TABLE_ERROR]
             if lower:
                 return lower
             if c0 < planted[1]:
