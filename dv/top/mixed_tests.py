@@ -22,6 +22,8 @@ from model import messages as msg
 from traffic import Client, Exchange, RandomRequests
 
 SEEDS = (401, 402)
+ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
+ECC_DOUBLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_DOUBLE")
 WATCHDOG_CYCLES = 240_000
 MASS_CANCEL_LIMIT = 120_000
 
@@ -31,6 +33,7 @@ DISABLED_SESSION = 15
 KILLED_SESSION = 9
 KILLED_ACCOUNT = 5
 CANCELLED_SESSION = 3
+CANCELLED_ACCOUNT = 1
 POISONED_ACCOUNT = 6
 SNAPSHOT_ACCOUNT = 2
 RESTRICTED_INSTRUMENT = 7
@@ -201,11 +204,22 @@ class Host:
         self.traffic = traffic
         self.exchange = exchange
         self.session_kill = 0
-        self.mass_cancel_cycle = None
+        self.account_kill = 0
+        self.mass_cancel_cycles = []
         self.instrument_plant = None
         self.probe = None
         self.exposure_plant = None
         self.done = []
+
+    async def plant_held(self, label, path, address, column, bits):
+        """Plant an error, and plant it again if a write-back in flight puts the old word back."""
+        tb = self.tb
+        while True:
+            planted = await plant(tb, self.backdoor, label, path, address, column, bits)
+            await tb.cycles(16)
+            if self.backdoor.peek(path, address, column) != planted.original:
+                return planted
+            tb.log.info("%s: a write-back of an earlier read restored the word, planting again", label)
 
     async def single_bit_errors(self):
         tb = self.tb
@@ -218,6 +232,7 @@ class Host:
             ("instrument entry", *reference_ram("instrument", bank, 12), 3),
         ]
         for label, path, address, column in targets:
+            before = await tb.read(ECC_SINGLE)
             bit = tb.rng.randrange(39)
             planted = await plant(tb, self.backdoor, label, path, address, column, [bit])
             self.plan.count(planted.cycle, "CNT_ECC_SINGLE")
@@ -228,12 +243,15 @@ class Host:
                 if tb.cycle - start > 20_000:
                     raise TestbenchError(f"{label} at {path}[{address}] not corrected within 20,000 cycles")
                 await tb.cycles(8)
-            tb.log.info("%s corrected %d cycles after the flip", label, tb.cycle - start)
+            corrected = tb.cycle - start
+            await tb.cycles(40)
+            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d", label, bit,
+                        corrected, await tb.read(ECC_SINGLE) - before)
         self.done.append("single-bit errors")
 
     async def kills(self):
         tb = self.tb
-        await tb.write(msg.REG_ACCOUNT_KILL, 1 << KILLED_ACCOUNT)
+        await tb.write(msg.REG_ACCOUNT_KILL, self.account_kill | 1 << KILLED_ACCOUNT)
         self.session_kill |= 1 << KILLED_SESSION
         await tb.write(msg.REG_SESSION_KILL, self.session_kill)
         await tb.cycles(tb.rng.randint(200, 600))
@@ -241,7 +259,7 @@ class Host:
         await tb.cycles(tb.rng.randint(40, 160))
         await tb.write(msg.REG_CONTROL, 0)
         await tb.cycles(tb.rng.randint(100, 400))
-        await tb.write(msg.REG_ACCOUNT_KILL, 0)
+        await tb.write(msg.REG_ACCOUNT_KILL, self.account_kill)
         self.session_kill &= ~(1 << KILLED_SESSION)
         await tb.write(msg.REG_SESSION_KILL, self.session_kill)
         tb.log.info("kill pulses done by cycle %d", tb.cycle)
@@ -266,22 +284,33 @@ class Host:
         # Plant an uncorrectable instrument error in the new active bank
         bank = await active_bank(tb)
         path, address = reference_ram("instrument", bank, POISONED_INSTRUMENT)
-        planted = await plant(tb, self.backdoor, "instrument entry", path, address, 1, [3, 17])
+        planted = await self.plant_held("instrument entry", path, address, 1, [3, 17])
         self.instrument_plant = planted.cycle
         self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
         self.plan.logged(planted.cycle)
         self.done.append("swap")
 
-    async def mass_cancel(self):
+    async def start_mass_cancel(self, scope, index, sessions):
         tb = self.tb
-        self.traffic.requests.held.add(CANCELLED_SESSION)
-        await tb.write(msg.REG_MC_CMD, msg.MC_SESSION | CANCELLED_SESSION << 16)
-        self.session_kill |= 1 << CANCELLED_SESSION
-        self.mass_cancel_cycle = tb.cycle
-        live = [key for key, order in self.exchange.book.items() if key[0] == CANCELLED_SESSION and order.live]
-        tb.log.info("mass cancel of session %d started in cycle %d with %d orders live at the exchange",
-                    CANCELLED_SESSION, tb.cycle, len(live))
-        self.done.append("mass cancel")
+        self.traffic.requests.held.update(sessions)
+        await tb.write(msg.REG_MC_CMD, scope | index << 16)
+        if scope == msg.MC_SESSION:
+            self.session_kill |= 1 << index
+        else:
+            self.account_kill |= 1 << index
+        self.mass_cancel_cycles.append(tb.cycle)
+        live = [key for key, order in self.exchange.book.items() if key[0] in sessions and order.live]
+        tb.log.info("mass cancel of %s %d started in cycle %d with %d orders live at the exchange",
+                    "session" if scope == msg.MC_SESSION else "account", index, tb.cycle, len(live))
+
+    async def session_mass_cancel(self):
+        await self.start_mass_cancel(msg.MC_SESSION, CANCELLED_SESSION, [CANCELLED_SESSION])
+        self.done.append("session mass cancel")
+
+    async def account_mass_cancel(self):
+        sessions = [s for s, entry in self.config.sessions.items() if entry.account == CANCELLED_ACCOUNT]
+        await self.start_mass_cancel(msg.MC_ACCOUNT, CANCELLED_ACCOUNT, sessions)
+        self.done.append("account mass cancel")
 
     async def poisoned_exposure(self):
         tb = self.tb
@@ -291,12 +320,12 @@ class Host:
         self.traffic.exclude(sessions)
         self.exchange.paused.update(sessions)
         await tb.cycles(160)
-        planted = await plant(tb, self.backdoor, "exposure entry", EXPOSURE_RAM, POISONED_ACCOUNT, OPEN_BUY_HIGH,
-                              list(POISON_BITS))
+        planted = await self.plant_held("exposure entry", EXPOSURE_RAM, POISONED_ACCOUNT, OPEN_BUY_HIGH,
+                                        list(POISON_BITS))
         self.exposure_plant = planted.cycle
         self.plan.poisoned[POISONED_ACCOUNT] = [[planted.cycle, None]]
         self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
-        await tb.cycles(24)
+        await tb.cycles(8)
         self.probe = self.client.send(self.client.new(sessions[0], 8, msg.BUY, 1500, 10))
 
         # Wait for reject-new, then arm
@@ -349,17 +378,22 @@ class Host:
     async def wait_mass_cancel(self):
         tb = self.tb
         start = tb.cycle
+        last = max(self.mass_cancel_cycles)
         while await tb.read(msg.REG_MC_STATUS) & 1:
-            if tb.cycle - self.mass_cancel_cycle > MASS_CANCEL_LIMIT:
-                raise AssertionError(f"mass cancel still busy {MASS_CANCEL_LIMIT} cycles after its command")
+            await tb.read(msg.REG_MC_SESSION_PENDING)
+            await tb.read(msg.REG_MC_ACCOUNT_PENDING)
+            if tb.cycle - last > MASS_CANCEL_LIMIT:
+                raise AssertionError(f"mass cancel still busy {MASS_CANCEL_LIMIT} cycles after its last command")
             await tb.cycles(512)
-        tb.log.info("mass cancel done by cycle %d, %d cycles after its command (waited %d)", tb.cycle,
-                    tb.cycle - self.mass_cancel_cycle, tb.cycle - start)
+        tb.log.info("mass cancel done by cycle %d, %d cycles after the last command (waited %d)", tb.cycle,
+                    tb.cycle - last, tb.cycle - start)
 
-        # Let the session trade again
+        # Let the cancelled scopes trade again
         self.session_kill &= ~(1 << CANCELLED_SESSION)
+        self.account_kill &= ~(1 << CANCELLED_ACCOUNT)
         await tb.write(msg.REG_SESSION_KILL, self.session_kill)
-        self.traffic.requests.held.discard(CANCELLED_SESSION)
+        await tb.write(msg.REG_ACCOUNT_KILL, self.account_kill)
+        self.traffic.requests.held.clear()
 
 
 def first_use(tb, since, used):
@@ -377,7 +411,7 @@ async def mixed_stress(dut, seed):
     plan.live_snapshots = True
     client = Client(tb, tb.rng)
     exchange = StressExchange(tb, tb.rng, delay=(1, 24), fill=0.7, reject_new=0.06, reject_replace=0.1,
-                              resting=(CANCELLED_SESSION,))
+                              resting=[s for s, entry in config.sessions.items() if entry.account == CANCELLED_ACCOUNT])
     requests = StressRequests(client, config, tb.rng, tb.num_sessions, tb.num_instruments, book=exchange.book,
                               cancel=0.15, replace=0.15, malformed=0.02)
     traffic = Traffic(tb, client, requests, config)
@@ -388,12 +422,15 @@ async def mixed_stress(dut, seed):
     # Warm up, then run the host actions in a random order
     await tb.cycles(1500)
     await host.single_bit_errors()
-    actions = [host.kills, host.swap, host.mass_cancel, host.poisoned_exposure, host.tracked_restore]
+    actions = [host.kills, host.swap, host.session_mass_cancel, host.account_mass_cancel, host.poisoned_exposure,
+               host.tracked_restore]
     tb.rng.shuffle(actions)
     for action in actions:
         await tb.cycles(tb.rng.randint(200, 1200))
         tb.log.info("starting %s in cycle %d", action.__name__, tb.cycle)
         await action()
+        tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d, CNT_ECC_DOUBLE %d", action.__name__, tb.cycle,
+                    await tb.read(ECC_SINGLE), await tb.read(ECC_DOUBLE))
     await host.wait_mass_cancel()
     await tb.cycles(2000)
 
@@ -414,10 +451,6 @@ async def mixed_stress(dut, seed):
                       lambda m: m.type in (msg.NEW, msg.REPLACE) and m.instrument == POISONED_INSTRUMENT)
     plan.instrument_errors[POISONED_INSTRUMENT] = (host.instrument_plant, (first or tb.cycle) + 40)
 
-    # Reads of a poisoned exposure entry may each log and count again
-    plan.allow("CNT_ECC_DOUBLE", 64)
-    plan.allow("CNT_FAULTS", 64)
-    plan.allow("ERRLOG_STATUS", 16)
     await read_log(tb)
     await tb.read(msg.REG_MC_STATUS)
     await tb.read(msg.REG_SESSION_KILL)

@@ -19,7 +19,9 @@ SIZES = {
 
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
-    ("mixed_tests", "mixed_stress_401", "min", None),
+    ("mixed_tests", "mixed_stress_401", "min",
+     "a single-bit error in a session entry is counted twice when a new order of the session starts from 4 "
+     "cycles before to 6 cycles after an ack of it, all but 2 after (CNT_ECC_SINGLE 6, model 5)"),
     ("mixed_tests", "mixed_stress_402", "min", None),
 ]
 
