@@ -8,6 +8,7 @@ from fault_tests import (
     FaultPlan,
     FaultScoreboard,
     active_bank,
+    even,
     plant,
     quiesce,
     read_log,
@@ -17,11 +18,12 @@ from fault_tests import (
     subset,
 )
 from harness import Account, Instrument, Session, TestbenchError, account_words, bring_up, burst_pause, \
-    instrument_words, standard_config
+    instrument_words, session_words, standard_config
 from model import messages as msg
-from traffic import Client, Exchange, RandomRequests
+from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 
 SEEDS = (401, 402)
+MEETING_OFFSETS = range(-12, 14, 2)
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
 ECC_DOUBLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_DOUBLE")
 WATCHDOG_CYCLES = 240_000
@@ -37,10 +39,12 @@ CANCELLED_ACCOUNT = 1
 POISONED_ACCOUNT = 6
 SNAPSHOT_ACCOUNT = 2
 RESTRICTED_INSTRUMENT = 7
+NEWLY_RESTRICTED_INSTRUMENT = 6
 DISABLED_INSTRUMENT = 11
 POISONED_INSTRUMENT = 5
 SWAPPED_INSTRUMENTS = (0, 1, 2, 3)
 SWAPPED_ACCOUNTS = (2, 3)
+RESTING_ACCOUNTS = (CANCELLED_ACCOUNT, 4)
 
 # Open buy high word of an exposure entry, zero while notionals stay below 2^32
 OPEN_BUY_HIGH = 1
@@ -278,8 +282,23 @@ class Host:
                             max_long=20_000, max_short=20_000)
             self.config.accounts[index] = entry
             await tb.table_write(msg.TBL_ACCOUNT, index, account_words(entry))
-        await tb.swap()
-        tb.log.info("bank swap done by cycle %d", tb.cycle)
+        for index, restricted in ((RESTRICTED_INSTRUMENT, False), (NEWLY_RESTRICTED_INSTRUMENT, True)):
+            entry = Instrument(low=1000, high=2000, max_quantity=400, restricted=restricted)
+            self.config.instruments[index] = entry
+            await tb.table_write(msg.TBL_INSTRUMENT, index, instrument_words(entry))
+        entry = Session(account=THROTTLED_SESSION // 2, burst=3, interval=24)
+        self.config.sessions[THROTTLED_SESSION] = entry
+        await tb.table_write(msg.TBL_SESSION, THROTTLED_SESSION, session_words(entry))
+
+        # Start the account mass cancel while the swap copy keeps the command busy
+        await tb.write(msg.REG_TBL_CMD, msg.table_command(msg.OP_SWAP, msg.TBL_SESSION))
+        await tb.cycles(20)
+        await self.start_mass_cancel(msg.MC_ACCOUNT, CANCELLED_ACCOUNT, self.account_sessions(CANCELLED_ACCOUNT))
+        busy = await tb.read(msg.REG_TBL_STATUS) & 1
+        status = await tb.wait_idle()
+        assert status == msg.STATUS_OK, f"swap returned status {status}"
+        tb.log.info("bank swap done by cycle %d, mass cancel written while the swap %s busy", tb.cycle,
+                    "was" if busy else "was no longer")
 
         # Plant an uncorrectable instrument error in the new active bank
         bank = await active_bank(tb)
@@ -296,21 +315,25 @@ class Host:
         await tb.write(msg.REG_MC_CMD, scope | index << 16)
         if scope == msg.MC_SESSION:
             self.session_kill |= 1 << index
-        else:
+        elif scope == msg.MC_ACCOUNT:
             self.account_kill |= 1 << index
         self.mass_cancel_cycles.append(tb.cycle)
         live = [key for key, order in self.exchange.book.items() if key[0] in sessions and order.live]
-        tb.log.info("mass cancel of %s %d started in cycle %d with %d orders live at the exchange",
-                    "session" if scope == msg.MC_SESSION else "account", index, tb.cycle, len(live))
+        kind = {msg.MC_SESSION: "session", msg.MC_ACCOUNT: "account", msg.MC_GLOBAL: "global scope"}[scope]
+        tb.log.info("mass cancel of %s %d started in cycle %d with %d orders live at the exchange", kind, index,
+                    tb.cycle, len(live))
+
+    def account_sessions(self, account):
+        return [session for session, entry in self.config.sessions.items() if entry.account == account]
 
     async def session_mass_cancel(self):
+        tb = self.tb
+        await self.start_mass_cancel(msg.MC_SESSION, CANCELLED_SESSION, [CANCELLED_SESSION])
+
+        # Restart the scope while it is pending
+        await tb.cycles(tb.rng.randint(300, 1500))
         await self.start_mass_cancel(msg.MC_SESSION, CANCELLED_SESSION, [CANCELLED_SESSION])
         self.done.append("session mass cancel")
-
-    async def account_mass_cancel(self):
-        sessions = [s for s, entry in self.config.sessions.items() if entry.account == CANCELLED_ACCOUNT]
-        await self.start_mass_cancel(msg.MC_ACCOUNT, CANCELLED_ACCOUNT, sessions)
-        self.done.append("account mass cancel")
 
     async def poisoned_exposure(self):
         tb = self.tb
@@ -394,6 +417,7 @@ class Host:
         await tb.write(msg.REG_SESSION_KILL, self.session_kill)
         await tb.write(msg.REG_ACCOUNT_KILL, self.account_kill)
         self.traffic.requests.held.clear()
+        self.mass_cancel_cycles = []
 
 
 def first_use(tb, since, used):
@@ -411,7 +435,7 @@ async def mixed_stress(dut, seed):
     plan.live_snapshots = True
     client = Client(tb, tb.rng)
     exchange = StressExchange(tb, tb.rng, delay=(1, 24), fill=0.7, reject_new=0.06, reject_replace=0.1,
-                              resting=[s for s, entry in config.sessions.items() if entry.account == CANCELLED_ACCOUNT])
+                              resting=[s for s, entry in config.sessions.items() if entry.account in RESTING_ACCOUNTS])
     requests = StressRequests(client, config, tb.rng, tb.num_sessions, tb.num_instruments, book=exchange.book,
                               cancel=0.15, replace=0.15, malformed=0.02)
     traffic = Traffic(tb, client, requests, config)
@@ -422,19 +446,23 @@ async def mixed_stress(dut, seed):
     # Warm up, then run the host actions in a random order
     await tb.cycles(1500)
     await host.single_bit_errors()
-    actions = [host.kills, host.swap, host.session_mass_cancel, host.account_mass_cancel, host.poisoned_exposure,
-               host.tracked_restore]
+    actions = [host.kills, host.swap, host.session_mass_cancel, host.poisoned_exposure, host.tracked_restore]
     tb.rng.shuffle(actions)
     for action in actions:
-        await tb.cycles(tb.rng.randint(200, 1200))
+        await tb.cycles(tb.rng.randint(100, 600))
         tb.log.info("starting %s in cycle %d", action.__name__, tb.cycle)
         await action()
         tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d, CNT_ECC_DOUBLE %d", action.__name__, tb.cycle,
                     await tb.read(ECC_SINGLE), await tb.read(ECC_DOUBLE))
+    # Cancel everything, with the other scopes still pending, then stop the requests
+    await host.start_mass_cancel(msg.MC_GLOBAL, 0, list(config.sessions))
+    await tb.cycles(4000)
+    await traffic.stop()
     await host.wait_mass_cancel()
-    await tb.cycles(2000)
+    await tb.write(msg.REG_CONTROL, 0)
+    host.done.append("global mass cancel")
 
-    # Stop the traffic and settle every answer
+    # Settle every answer
     pressure["running"] = False
     await pressure_task
     await quiesce(tb, traffic, exchange)
@@ -474,3 +502,59 @@ async def mixed_stress_401(dut):
 @cocotb.test()
 async def mixed_stress_402(dut):
     await mixed_stress(dut, SEEDS[1])
+
+
+@cocotb.test()
+async def lookups_meet_single_error(dut):
+    pairs = len(MEETING_OFFSETS)
+    config = standard_config(sessions=2 * pairs, sessions_per_account=2, instruments=4,
+                             instrument=lambda: Instrument(low=10, high=1000))
+    tb = await bring_up(dut, config, seed=403)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    exchange = Exchange(tb, tb.rng, auto=False)
+    bank = await active_bank(tb)
+
+    # Send one order on every even session, to be acknowledged later
+    waiting = {}
+    for pair in range(pairs):
+        for table in ("session", "account"):
+            session = 2 * pair
+            waiting[(table, pair)] = ExchangeOrder(client.send(client.new(session, 1, msg.BUY, 100, 5)))
+    await tb.drain()
+
+    # Plant a single-bit error, then meet an ack and a new order that both read the entry
+    results = []
+    for table in ("session", "account"):
+        for pair, offset in enumerate(MEETING_OFFSETS):
+            ack_session = 2 * pair
+            order_session = ack_session if table == "session" else ack_session + 1
+            index = ack_session if table == "session" else pair
+            column = 0 if table == "session" else 6
+            before = await tb.read(ECC_SINGLE)
+            planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
+                                  [tb.rng.randrange(32)])
+            plan.count(planted.cycle, "CNT_ECC_SINGLE")
+            start = even(tb.cycle + 40)
+            ack = exchange.feedback(msg.ACK, waiting[(table, pair)], kind=msg.KIND_NEW)
+            ack_task = cocotb.start_soon(tb.send_feedback_at(ack.encode(), start))
+            order_task = cocotb.start_soon(client.send_at(client.new(order_session, 1, msg.BUY, 100, 5),
+                                                          start + offset))
+            await ack_task
+            await order_task
+            await tb.cycles(150)
+            reached = tb.epoch.orders[-1].first - tb.epoch.feedback[-1].first
+            added = await tb.read(ECC_SINGLE) - before
+            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d", table, index, reached,
+                        added)
+            results.append((table, reached, added))
+    await tb.drain()
+    await tb.read_state(config)
+
+    # Check every offset, then the whole run against the model
+    counted = [(table, reached, added) for table, reached, added in results if added != 1]
+    try:
+        finish(tb, plan)
+    finally:
+        assert not counted, f"single-bit errors not counted once (table, c0 - f0, count): {counted}"

@@ -18,11 +18,15 @@ SIZES = {
 }
 
 # (module, cocotb test, build, expected-failure reason or None)
+LOOKUPS_MEET = (
+    "a single-bit error in a session entry is counted twice in CNT_ECC_SINGLE when a new order of the session "
+    "starts from 4 cycles before to 6 cycles after an ack of it"
+)
+
 CASES = [
-    ("mixed_tests", "mixed_stress_401", "min",
-     "a single-bit error in a session entry is counted twice when a new order of the session starts from 4 "
-     "cycles before to 6 cycles after an ack of it, all but 2 after (CNT_ECC_SINGLE 6, model 5)"),
+    ("mixed_tests", "mixed_stress_401", "min", None),
     ("mixed_tests", "mixed_stress_402", "min", None),
+    ("mixed_tests", "lookups_meet_single_error", "min", LOOKUPS_MEET),
 ]
 
 
