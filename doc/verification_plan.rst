@@ -1060,15 +1060,66 @@ cycle 5,554. In the RTL of that revision this is the ``TBL_STATUS`` read
 that ends the position table read. That netlist was not kept and the X was
 not traced.
 
+Mixed-feature stress
+--------------------
+
+``dv/top/test_mixed.py`` runs every feature at once on the minimum build.
+``s_ord`` is kept at line rate with random requests from 16 sessions on 8
+accounts, and the exchange model answers every forward on ``s_fb`` with
+acks, partial and full fills (some at a better price), cancel-acks of its
+own and in answer to cancels, and exchange rejects of new orders and
+replaces. The requests include cancels, replaces below and above the
+executed quantity, reused client order IDs, malformed fields, a disabled
+session, a throttled session and restricted and disabled instruments. Both
+outputs alternate random stalls with stretches of ``tready`` held high.
+
+While the traffic runs, the host does the following, in an order drawn
+from the seed:
+
+* plants five single-bit errors in session, instrument and account entries
+  of the active bank and waits for each to be written back;
+* pulses a session kill, an account kill and a global kill;
+* writes new instrument bands, restricted flags, account notional limits
+  and a throttle into the shadow bank, swaps, and plants a double-bit
+  error in an instrument entry of the new active bank;
+* writes the account ``MC_CMD`` while the swap copy keeps the command
+  busy, and writes a session ``MC_CMD`` twice, the second while the scope
+  is pending;
+* plants a double-bit error in the exposure entry of a quiet account, then
+  arms, snapshots, lets the held-back fills arrive, restores with the
+  corrupt word put right and clears;
+* snapshots the exposure entry of a busy account and restores it as read
+  a few hundred cycles later.
+
+The run ends with a global ``MC_CMD`` over the pending scopes, 4,000 more
+cycles of requests, and the end-of-test reads. Every check of the Checks
+table applies, and the counters, exposure, position and sequence entries
+must equal the model exactly. A planted word that a write-back in flight
+puts back is planted again, because the flip then never reaches a reader.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
+     - The run above with seeds 401 and 402, each about 50,000 cycles and
+       under 30 seconds
+   * - ``lookups_meet_single_error[min]``
+     - A single-bit error in a session entry, then an ack and a new order
+       of that session whose first beats are from 12 cycles before to 12
+       after each other. The same with an account entry, the ack and the
+       order on its two sessions. Each error must add exactly one to
+       ``CNT_ECC_SINGLE``. Marked as an expected failure (see Known issues
+       in the README)
+
 Not yet covered
 ---------------
 
 The following are not exercised by any top-level test:
 
 * mass cancel with four matching orders in one bucket;
-* a second ``MC_CMD`` for a scope that is still requested, which restarts
-  it, an ``MC_CMD`` written while a table command is busy, and a kill
-  cleared through the kill registers while its scope is requested;
+* a kill cleared through the kill registers while its scope is requested;
 * an order of a requested scope whose generated cancel finds the age queue
   full (age entry lost), and a write of 0 to ``AGE_TIMEOUT`` while a
   generated cancel waits;

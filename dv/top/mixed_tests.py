@@ -297,8 +297,8 @@ class Host:
         busy = await tb.read(msg.REG_TBL_STATUS) & 1
         status = await tb.wait_idle()
         assert status == msg.STATUS_OK, f"swap returned status {status}"
-        tb.log.info("bank swap done by cycle %d, mass cancel written while the swap %s busy", tb.cycle,
-                    "was" if busy else "was no longer")
+        assert busy, "the swap was done before the mass cancel was written"
+        tb.log.info("bank swap done by cycle %d, account mass cancel written while it was busy", tb.cycle)
 
         # Plant an uncorrectable instrument error in the new active bank
         bank = await active_bank(tb)
