@@ -1089,9 +1089,10 @@ from the seed:
   arms, snapshots, lets the held-back fills arrive, restores with the
   corrupt word put right and clears;
 * snapshots the exposure entry of a busy account and restores it as read
-  a few hundred cycles later.
+  a few hundred cycles later, then does the same with the position of that
+  account with the largest net quantity.
 
-The run ends with a global ``MC_CMD`` over the pending scopes, 4,000 more
+The run ends with a global ``MC_CMD`` over the pending scopes, 6,000 more
 cycles of requests, and the end-of-test reads. Every check of the Checks
 table applies, and the counters, exposure, position and sequence entries
 must equal the model exactly. A planted word that a write-back in flight
@@ -1103,8 +1104,10 @@ puts back is planted again, because the flip then never reaches a reader.
    * - Test
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
-     - The run above with seeds 401 and 402, each about 50,000 cycles and
-       under 30 seconds
+     - The run above with seeds 401 and 402, each about 65,000 cycles and
+       40 seconds. ``mixed_stress_402`` is marked as an expected failure,
+       because one of its planted errors meets the case of
+       ``lookups_meet_single_error``
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12

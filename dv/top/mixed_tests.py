@@ -20,6 +20,7 @@ from fault_tests import (
 from harness import Account, Instrument, Session, TestbenchError, account_words, bring_up, burst_pause, \
     instrument_words, session_words, standard_config
 from model import messages as msg
+from model.scoreboard import Scoreboard
 from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 
 SEEDS = (401, 402)
@@ -170,15 +171,34 @@ async def backpressure(tb, state):
 
 
 class StressScoreboard(FaultScoreboard):
-    """Takes a restore word by word: a word written back as read stands for the model's word at the snapshot."""
+    """Takes a restore word by word: a word written back as read stands for the model's word at the snapshot.
+
+    Position snapshots and restores are taken with traffic in flight as well.
+    """
 
     def table_command(self, value, cycle):
-        if value & 0xF == msg.OP_RESTORE and self.snapshot_read is not None:
+        op = value & 0xF
+        table = value >> 8 & 0xF
+        if op == msg.OP_RESTORE and self.snapshot_read is not None:
             for word, read in enumerate(self.snapshot_read):
                 if read is not None and self.tbl_data[word] == read:
                     self.tbl_data[word] = self.snapshot_model[word]
             self.snapshot_read = None
-        super().table_command(value, cycle)
+        if table != msg.TBL_POSITION or op not in (msg.OP_SNAPSHOT, msg.OP_RESTORE):
+            super().table_command(value, cycle)
+            return
+
+        # Run the position command as if quiet, and hide the snapshot words, which depend on the op order
+        self.forced_quiet = True
+        try:
+            Scoreboard.table_command(self, value, cycle)
+        finally:
+            self.forced_quiet = False
+        self.snapshot_read = None
+        if op == msg.OP_SNAPSHOT and self.tbl_status == msg.STATUS_OK:
+            self.snapshot_model = list(self.tbl_data)
+            self.snapshot_read = [None] * 8
+            self.tbl_known = [False] * 8
 
 
 def finish(tb, plan):
@@ -396,7 +416,37 @@ class Host:
         status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_EXPOSURE))
         assert status == msg.STATUS_OK, f"restore of account {SNAPSHOT_ACCOUNT} returned status {status}"
         tb.log.info("account %d restored as read by cycle %d", SNAPSHOT_ACCOUNT, tb.cycle)
+
+        # Restore the busiest position of the account the same way
+        instrument = self.largest_position(SNAPSHOT_ACCOUNT)
+        if instrument is None:
+            tb.log.info("no fill on account %d yet, so no position restore", SNAPSHOT_ACCOUNT)
+            self.done.append("snapshot and restore")
+            return
+        await tb.set_window(instrument, SNAPSHOT_ACCOUNT)
+        status = await tb.command(msg.table_command(msg.OP_SNAPSHOT, msg.TBL_POSITION))
+        words = [await tb.read(msg.REG_TBL_DATA + 4 * word) for word in range(8)]
+        assert status == msg.STATUS_OK, f"snapshot of position {SNAPSHOT_ACCOUNT}/{instrument} returned {status}"
+        await tb.cycles(tb.rng.randint(200, 600))
+        for word, value in enumerate(words):
+            await tb.write(msg.REG_TBL_DATA + 4 * word, value)
+        tb.tbl_data = list(words)
+        status = await tb.command(msg.table_command(msg.OP_RESTORE, msg.TBL_POSITION))
+        assert status == msg.STATUS_OK, f"restore of position {SNAPSHOT_ACCOUNT}/{instrument} returned {status}"
+        tb.log.info("position %d/%d restored as read by cycle %d", SNAPSHOT_ACCOUNT, instrument, tb.cycle)
         self.done.append("snapshot and restore")
+
+    def largest_position(self, account):
+        """Instrument of the account with the largest net quantity filled so far."""
+        net = {}
+        for frame in self.tb.epoch.feedback:
+            message = msg.decode(frame.data)
+            entry = self.config.sessions.get(message.session)
+            if message.type == msg.FILL and entry is not None and entry.account == account:
+                signed = message.quantity if message.side == msg.BUY else -message.quantity
+                net[message.instrument] = net.get(message.instrument, 0) + signed
+        busiest = max(net, key=lambda instrument: abs(net[instrument]), default=None)
+        return busiest if busiest is not None and net[busiest] else None
 
     async def wait_mass_cancel(self):
         tb = self.tb
@@ -444,19 +494,19 @@ async def mixed_stress(dut, seed):
     host = Host(tb, config, plan, backdoor, client, traffic, exchange)
 
     # Warm up, then run the host actions in a random order
-    await tb.cycles(1500)
+    await tb.cycles(4000)
     await host.single_bit_errors()
     actions = [host.kills, host.swap, host.session_mass_cancel, host.poisoned_exposure, host.tracked_restore]
     tb.rng.shuffle(actions)
     for action in actions:
-        await tb.cycles(tb.rng.randint(100, 600))
+        await tb.cycles(tb.rng.randint(300, 1500))
         tb.log.info("starting %s in cycle %d", action.__name__, tb.cycle)
         await action()
         tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d, CNT_ECC_DOUBLE %d", action.__name__, tb.cycle,
                     await tb.read(ECC_SINGLE), await tb.read(ECC_DOUBLE))
     # Cancel everything, with the other scopes still pending, then stop the requests
     await host.start_mass_cancel(msg.MC_GLOBAL, 0, list(config.sessions))
-    await tb.cycles(4000)
+    await tb.cycles(6000)
     await traffic.stop()
     await host.wait_mass_cancel()
     await tb.write(msg.REG_CONTROL, 0)
