@@ -1088,6 +1088,8 @@ from the seed:
 * plants a double-bit error in the exposure entry of a quiet account, then
   arms, snapshots, lets the held-back fills arrive, restores with the
   corrupt word put right and clears;
+* sends a feedback frame with a bad length, waits for global reject-new,
+  then arms and clears the global scope;
 * snapshots the exposure entry of a busy account and restores it as read
   a few hundred cycles later, then does the same with the position of that
   account with the largest net quantity.

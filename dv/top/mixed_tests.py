@@ -403,6 +403,31 @@ class Host:
         self.traffic.include_all()
         self.done.append("poisoned exposure")
 
+    async def global_recovery(self):
+        tb = self.tb
+
+        # Send a feedback frame with a bad length, which is dropped without taking a number
+        session = tb.rng.choice(sorted(self.traffic.requests.config.sessions))
+        book = ExchangeOrder(self.client.new(session, 1, msg.BUY, 1000, 1))
+        malformed = self.exchange.feedback(msg.ACK, book, kind=msg.KIND_NEW)
+        malformed.length = 60
+        self.exchange.seq[session] -= 1
+        self.exchange.send(malformed)
+
+        # Wait for global reject-new, then arm and clear
+        start = tb.cycle
+        while not await tb.read(msg.REG_STATUS) & msg.STATUS_GLOBAL_REJECT_NEW:
+            if tb.cycle - start > 4000:
+                raise AssertionError("no global reject-new 4,000 cycles after the malformed feedback frame")
+            await tb.cycles(16)
+        tb.log.info("global reject-new by cycle %d", tb.cycle)
+        await tb.cycles(tb.rng.randint(50, 300))
+        await recover_command(tb, msg.RECOVER_ARM | 1 << 2)
+        refused = await recover_command(tb, msg.RECOVER_CLEAR | 1 << 2)
+        assert not refused, "global clear after an arm was refused"
+        tb.log.info("global reject-new cleared by cycle %d", tb.cycle)
+        self.done.append("global recovery")
+
     async def tracked_restore(self):
         tb = self.tb
         await tb.set_window(SNAPSHOT_ACCOUNT, 0)
@@ -496,7 +521,8 @@ async def mixed_stress(dut, seed):
     # Warm up, then run the host actions in a random order
     await tb.cycles(4000)
     await host.single_bit_errors()
-    actions = [host.kills, host.swap, host.session_mass_cancel, host.poisoned_exposure, host.tracked_restore]
+    actions = [host.kills, host.swap, host.session_mass_cancel, host.poisoned_exposure, host.tracked_restore,
+               host.global_recovery]
     tb.rng.shuffle(actions)
     for action in actions:
         await tb.cycles(tb.rng.randint(300, 1500))
