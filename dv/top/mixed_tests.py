@@ -509,8 +509,9 @@ async def mixed_stress(dut, seed):
     plan = FaultPlan()
     plan.live_snapshots = True
     client = Client(tb, tb.rng)
+    resting = [session for session, entry in config.sessions.items() if entry.account in RESTING_ACCOUNTS]
     exchange = StressExchange(tb, tb.rng, delay=(1, 24), fill=0.7, reject_new=0.06, reject_replace=0.1,
-                              resting=[s for s, entry in config.sessions.items() if entry.account in RESTING_ACCOUNTS])
+                              resting=resting)
     requests = StressRequests(client, config, tb.rng, tb.num_sessions, tb.num_instruments, book=exchange.book,
                               cancel=0.15, replace=0.15, malformed=0.02)
     traffic = Traffic(tb, client, requests, config)
@@ -530,6 +531,7 @@ async def mixed_stress(dut, seed):
         await action()
         tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d, CNT_ECC_DOUBLE %d", action.__name__, tb.cycle,
                     await tb.read(ECC_SINGLE), await tb.read(ECC_DOUBLE))
+
     # Cancel everything, with the other scopes still pending, then stop the requests
     await host.start_mass_cancel(msg.MC_GLOBAL, 0, list(config.sessions))
     await tb.cycles(6000)
@@ -555,6 +557,7 @@ async def mixed_stress(dut, seed):
                       lambda m: m.type in (msg.NEW, msg.REPLACE) and m.instrument == POISONED_INSTRUMENT)
     plan.instrument_errors[POISONED_INSTRUMENT] = (host.instrument_plant, (first or tb.cycle) + 40)
 
+    # Read the log, the pending scopes and the end state, then replay the run
     await read_log(tb)
     await tb.read(msg.REG_MC_STATUS)
     await tb.read(msg.REG_SESSION_KILL)
