@@ -167,6 +167,11 @@ and logs that it did. This happens for these cases:
   one reading is used throughout;
 * a position entry whose quantities are all zero, which may read as not found
   or as an entry of zeros;
+* the scope byte of a cancel notice, which the walker sets at its visit,
+  before the generated cancel waits in the generated-cancel queue. Any scope
+  that was the narrowest pending scope of the order at some cycle from the
+  admission of the generated cancel 16 places earlier on the stream to 24
+  cycles before the notice leaves is accepted;
 * table error for any request while an order-key way holds an uncorrectable
   error, in whichever bucket that way is.
 

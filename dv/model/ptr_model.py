@@ -1186,7 +1186,9 @@ class PtrModel:
             kind = "account" if scope == MC_ACCOUNT else "session"
             self.kill_words[kind][index // 32] |= 1 << (index % 32)
         if self.mass_cancel is None:
-            self.mass_cancel = {"requests": {}, "cancelled": {}, "notices": set(), "last": cycle}
+            self.mass_cancel = {"requests": {}, "since": {}, "cancelled": {}, "notices": set(), "last": cycle}
+        # A restart keeps the scope pending, so the cycle it first became pending stays
+        self.mass_cancel["since"].setdefault((scope, index), cycle)
         self.mass_cancel["requests"][(scope, index)] = cycle
         self.mass_cancel["last"] = cycle
 

@@ -18,6 +18,10 @@ FEEDBACK_MATCH_EVENT = 7
 
 TYPE_NAMES = {msg.NEW: "new", msg.CANCEL: "cancel", msg.REPLACE: "replace"}
 
+# Generated cancels that can wait between a walker visit and its admission: the
+# eight-entry generated-cancel queue and three marks in flight, with margin
+GENERATED_BACKLOG = 16
+
 # Cycles after the last order or feedback frame before counters are settled
 QUIET_ORDER_CYCLES = 40
 QUIET_FEEDBACK_CYCLES = 24
@@ -294,10 +298,12 @@ class Scoreboard:
             chosen = None
             output = exch
             self.take("m_exch", exch)
+            exch.c0 = c0
         else:
             output = client
             chosen = client.data[21]
             self.take("m_client", client)
+            client.c0 = c0
 
         if observed != "missing":
             if chosen not in reasons:
@@ -424,9 +430,9 @@ class Scoreboard:
         order = model.orders.get(key)
         if order is not None and model.in_mass_cancel(order):
             names = (order.session, order.clord, order.instrument, order.side)
-            scope = model.notice_scope(order)
+            scopes = self.notice_scopes(order, stream, frame)
         elif stream == "m_client" and key in mass["cancelled"]:
-            names, scope = mass["cancelled"][key]
+            names, scopes = mass["cancelled"][key]
         else:
             self.error(f"{label}: names no open order of the mass cancel scope", frame.first)
             return
@@ -444,8 +450,15 @@ class Scoreboard:
             candidates = {style: msg.generated_cancel_bytes(*names, seq, header)
                           for style, header in (("with header", True), ("all zero", False))}
         else:
-            candidates = {style: msg.cancel_notice_bytes(*names, scope, seq, header)
-                          for style, header in (("with header", True), ("all zero", False))}
+            candidates = {}
+            for style, header in (("with header", True), ("all zero", False)):
+                for scope in sorted(scopes):
+                    data = msg.cancel_notice_bytes(*names, scope, seq, header)
+                    if style not in candidates or data == frame.data:
+                        candidates[style] = data
+            if len(scopes) > 1 and frame.data[21] != min(scopes):
+                model.note(f"{label}: scope byte {frame.data[21]}, from a walker visit before the narrower "
+                           f"scope was requested (allowed {sorted(scopes)})")
         style = next((name for name, data in candidates.items() if data == frame.data), None)
         if style is None:
             self.error(f"{label}: expected {candidates['with header'].hex()} got {frame.data.hex()}", frame.first)
@@ -459,13 +472,45 @@ class Scoreboard:
         if stream == "m_exch":
             if key in mass["cancelled"]:
                 self.error(f"{label}: second generated cancel for the order", frame.first)
-            mass["cancelled"][key] = (names, scope)
+            mass["cancelled"][key] = (names, scopes)
             model.counters["CNT_GEN_CANCEL"] += 1
             if order.pending != PENDING_NONE or order.closed:
                 self.error(f"{label}: order had a request pending", frame.first)
             order.pending = PENDING_CANCEL
         else:
             mass["notices"].add(key)
+
+    def notice_scopes(self, order, stream, frame):
+        """Scope bytes a notice may carry: the narrowest scope pending at some cycle the walker may have visited.
+
+        The visit comes before the admission of the generated cancel, which is at the latest 24 cycles
+        before its first beat, and after the admission of the generated cancel GENERATED_BACKLOG places
+        earlier on the stream, which is later than the c0 of the outcome before that one.
+        """
+        model = self.model
+        since = model.mass_cancel["since"]
+        covering = [key for key in since if key in model.mass_cancel["requests"] and model.covers(order, *key)]
+        latest = frame.first - 24
+        earliest = self.visit_bound(stream, frame)
+        points = {earliest, latest} | {since[key] + 1 for key in covering if earliest <= since[key] + 1 <= latest}
+        scopes = set()
+        for cycle in points:
+            pending = [key[0] for key in covering if since[key] + 1 <= cycle]
+            if pending:
+                scopes.add(min(pending))
+        return scopes or {model.notice_scope(order)}
+
+    def visit_bound(self, stream, frame):
+        generated = [f for f in self.epoch.outputs[stream] if f.generated]
+        position = generated.index(frame)
+        if position < GENERATED_BACKLOG:
+            return 0
+        earlier = generated[position - GENERATED_BACKLOG]
+        bound = 0
+        for output in self.epoch.outputs[stream][: earlier.position]:
+            if not output.generated and getattr(output, "c0", None) is not None:
+                bound = output.c0 + 8
+        return bound
 
     # Host registers
 
@@ -715,6 +760,7 @@ class Scoreboard:
         for order in model.open_in_scope(scope, index):
             self.error(f"{where}: scope {scope}/{index} done with order {order.session}/{order.clord} still open")
         del model.mass_cancel["requests"][(scope, index)]
+        model.mass_cancel["since"].pop((scope, index), None)
 
     def check_mass_cancel_status(self, cycle, value, where, kinds=True):
         """Busy from the cycle after a request until a full later pass finds its scopes closed."""
