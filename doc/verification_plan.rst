@@ -1111,8 +1111,8 @@ puts back is planted again, because the flip then never reaches a reader.
    * - Test
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
-     - The run above with seeds 401 and 402, each about 65,000 cycles and
-       40 seconds. ``mixed_stress_402`` is marked as an expected failure,
+     - The run above with seeds 401 and 402, each about 60,000 cycles and
+       under 40 seconds. ``mixed_stress_402`` is marked as an expected failure,
        because one of its planted errors meets the case of
        ``lookups_meet_single_error``
    * - ``lookups_meet_single_error[min]``

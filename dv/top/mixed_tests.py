@@ -26,7 +26,6 @@ from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 SEEDS = (401, 402)
 MEETING_OFFSETS = range(-12, 14, 2)
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
-ECC_DOUBLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_DOUBLE")
 WATCHDOG_CYCLES = 240_000
 MASS_CANCEL_LIMIT = 120_000
 
@@ -259,7 +258,7 @@ class Host:
             before = await tb.read(ECC_SINGLE)
             bit = tb.rng.randrange(39)
             planted = await plant(tb, self.backdoor, label, path, address, column, [bit])
-            self.plan.count(planted.cycle, "CNT_ECC_SINGLE")
+            self.plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
 
             # Wait for the traffic or the scrubber to write the word back corrected
             start = tb.cycle
@@ -325,7 +324,7 @@ class Host:
         path, address = reference_ram("instrument", bank, POISONED_INSTRUMENT)
         planted = await self.plant_held("instrument entry", path, address, 1, [3, 17])
         self.instrument_plant = planted.cycle
-        self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
+        self.plan.count(planted.cycle + 1, "CNT_ECC_DOUBLE")
         self.plan.logged(planted.cycle)
         self.done.append("swap")
 
@@ -367,7 +366,7 @@ class Host:
                                         list(POISON_BITS))
         self.exposure_plant = planted.cycle
         self.plan.poisoned[POISONED_ACCOUNT] = [[planted.cycle, None]]
-        self.plan.count(planted.cycle, "CNT_ECC_DOUBLE")
+        self.plan.count(planted.cycle + 1, "CNT_ECC_DOUBLE")
         await tb.cycles(8)
         self.probe = self.client.send(self.client.new(sessions[0], 8, msg.BUY, 1500, 10))
 
@@ -529,8 +528,7 @@ async def mixed_stress(dut, seed):
         await tb.cycles(tb.rng.randint(300, 1500))
         tb.log.info("starting %s in cycle %d", action.__name__, tb.cycle)
         await action()
-        tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d, CNT_ECC_DOUBLE %d", action.__name__, tb.cycle,
-                    await tb.read(ECC_SINGLE), await tb.read(ECC_DOUBLE))
+        tb.log.info("%s done by cycle %d; CNT_ECC_SINGLE %d", action.__name__, tb.cycle, await tb.read(ECC_SINGLE))
 
     # Cancel everything, with the other scopes still pending, then stop the requests
     await host.start_mass_cancel(msg.MC_GLOBAL, 0, list(config.sessions))
@@ -614,7 +612,7 @@ async def lookups_meet_single_error(dut):
             before = await tb.read(ECC_SINGLE)
             planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
                                   [tb.rng.randrange(32)])
-            plan.count(planted.cycle, "CNT_ECC_SINGLE")
+            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
             start = even(tb.cycle + 40)
             ack = exchange.feedback(msg.ACK, waiting[(table, pair)], kind=msg.KIND_NEW)
             ack_task = cocotb.start_soon(tb.send_feedback_at(ack.encode(), start))
