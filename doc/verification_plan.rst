@@ -1236,7 +1236,8 @@ figures from ``verilator_coverage``, every cover property with its count,
 and writes ``build/cov/merged.info`` (lcov) and annotated sources to
 ``build/cov/annotate``. A zero count there is marked ``%000000``.
 
-The last run gave these results:
+The last run whose figures were recorded, on revision 6505aa4, gave these
+results. The wall time is that of an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -1246,13 +1247,13 @@ The last run gave these results:
      - Measured
    * - Line points of ``rtl/``
      - 90%
-     - 631 of 645 (97.8%)
+     - 665 of 677 (98.2%)
    * - Branch points of ``rtl/``
      - 90%
-     - 1,215 of 1,245 (97.6%)
+     - 1,365 of 1,392 (98.1%)
    * - Cover properties hit
      - Every one
-     - 40 of 40
+     - 50 of 50
    * - Points excluded
      - Each with a reason
      - 6 line points
@@ -1426,7 +1427,7 @@ each reset check (4,360 cycles) about 14 minutes and the smoke test (5,480
 cycles) about 15 minutes. ``make gls`` runs the three tests in parallel and
 stops them after four hours.
 
-Both reset checks and the smoke test pass on the netlist of this revision.
+Both reset checks and the smoke test pass on the netlist of revision 803baec.
 The smoke test's 272 APB transfers match those of the RTL run in Icarus,
 value for value. During the read-back, ``ptr_chk`` drives X on its host
 status, which is first loaded by a throttle command, and ``ptr_ord`` drives

@@ -117,20 +117,20 @@ Other targets run outside CI:
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
 | `CNT_ECC_SINGLE` after a corrected read | Within 32 cycles of the read | Each of 18 planted words, one in every table and bank, shown by the first read of the counter set up 3 to 10 cycles after its rewrite or busy clear (`ecc_count_latency`) | `make test` |
-| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) | `make coverage` |
-| Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) on revision 6505aa4 | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) on revision 6505aa4 | `make coverage` |
+| Cover points of the verification plan | Every one hit | 50 of 50 on revision 6505aa4 | `make coverage` |
 | Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on this revision (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
-| Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps | `make cells` |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4 (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
+| Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps on revision 6505aa4 | `make cells` |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
-| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4, whose code is that of this revision); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
 ### Unit layouts
@@ -213,12 +213,12 @@ flattened, as `make pnr` lays it out, and once with the unit's own
 submodules kept, which gives the cells of each submodule. Keeping the
 submodules stops optimization across their ports, so the kept total is the
 larger. Cells include the macros. The tables compare revision 7f41e4f with
-this one, both from `make cells` with one thread. In between, the position
-table came to decode only the key words and one way per op, the order
-records lost their key words, and `ptr_ord` gained the concurrent mass
-cancel and the slot check of age-queue marks.
+revision 6505aa4, both from `make cells` with one thread. In between, the
+position table came to decode only the key words and one way per op, the
+order records lost their key words, and `ptr_ord` gained the concurrent
+mass cancel and the slot check of age-queue marks.
 
-| `ptr_exp` | Cells, 7f41e4f | Cells, this revision | Macros |
+| `ptr_exp` | Cells, 7f41e4f | Cells, 6505aa4 | Macros |
 |---|---|---|---|
 | Flattened, as laid out | 57,718 | 37,545 | 87 |
 | Submodules kept | 60,417 | 39,205 | 87 |
@@ -226,7 +226,7 @@ cancel and the slot check of age-queue marks.
 | `u_position` (`ptr_exp_position`) | 42,432 | 21,539 | 72 |
 | `u_exposure` (`ptr_exp_exposure`) | 15,233 | 14,914 | 15 |
 
-| `ptr_ord` | Cells, 7f41e4f | Cells, this revision | Macros now |
+| `ptr_ord` | Cells, 7f41e4f | Cells, 6505aa4 | Macros now |
 |---|---|---|---|
 | Flattened, as laid out | 59,919 | 47,860 | 52 |
 | Submodules kept | 74,516 | 63,029 | 52 |
@@ -379,20 +379,20 @@ because those stripes meet other M6 stripes.
   but the pins' own wirelength estimate doubled (249,000 µm against
   118,000 µm). That floorplan has not been placed or routed.
 - `ptr_ord` is still past its 40,000-cell aim at the minimum sizes: 47,860
-  cells and 52 macros flattened (`make cells CELL_UNITS=ptr_ord`), down
-  from 59,919 on revision 7f41e4f. The order records no longer hold key
-  words (each record fell from about 4,600 cells to 1,447, and the key
-  write stage from 6,144 to 2,013), but the concurrent mass cancel and the
-  age-queue slot check added about 5,000 (`u_walk` 2,333, the 16-entry
-  expiry FIFO 2,225, `u_age` 3,470). What is left is mostly the key table
-  with its 32 decoders and placement search (16,972), the data-table
-  pipeline (12,879) and the six fault queues (7,798). This was the second
-  reduction of the unit. `ptr_exp` meets the aim with 37,545 cells. Neither
-  unit has been laid out. The `make gls` and `make synth` figures above
-  were taken before these changes, and no size below the minimum has been
-  tried.
+  cells and 52 macros flattened on revision 6505aa4
+  (`make cells CELL_UNITS=ptr_ord`), down from 59,919 on revision 7f41e4f.
+  The order records no longer hold key words (each record fell from about
+  4,600 cells to 1,447, and the key write stage from 6,144 to 2,013), but
+  the concurrent mass cancel and the age-queue slot check added about 5,000
+  (`u_walk` 2,333, the 16-entry expiry FIFO 2,225, `u_age` 3,470). What is
+  left is mostly the key table with its 32 decoders and placement search
+  (16,972), the data-table pipeline (12,879) and the six fault queues
+  (7,798). This was the second reduction of the unit. `ptr_exp` meets the
+  aim with 37,545 cells. Neither unit has been laid out. The `make gls` and
+  `make synth` figures above were taken before these changes, and no size
+  below the minimum has been tried.
 - `ptr_ctl` keeps its 16-entry error log in flops, which takes 19,481 of
-  its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`).
+  its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`, revision 6505aa4).
 - Earlier layout attempts found four failing paths, and each is now fixed
   in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
   registered from next state in `ptr_egress`, the egress payload beats are
@@ -405,7 +405,7 @@ because those stripes meet other M6 stripes.
   one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
   in cycle 5,554. That netlist was not kept and the X was not traced. The
   netlist of the revision before the unit reductions and the netlist of
-  this revision both pass.
+  revision 247ef78 both pass.
 - The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
   Liberty. `ptr_regfile` ties the mask high on the assumption that a set
   bit is written, as the simulation model does.
@@ -470,8 +470,9 @@ because those stripes meet other M6 stripes.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
-  word lives no longer than its request. Cell counts and layout figures
-  above predate this change.
+  word lives no longer than its request. The `make gls` and `make synth`
+  cell counts above predate this change, and the `make cells` counts
+  include it.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
