@@ -417,17 +417,12 @@ because those stripes meet other M6 stripes.
   `mres_open_within_total` assertion checks that in every simulation). The
   proof of row 1 covers `ptr_ord_host` alone, and its harness compares the
   op, slot, way and buckets of a host command only in the cycles in which
-  `ptr_ord` grants it the key port or the data slot. `ptr_ord` also passes
-  that slot to `ptr_ord_pipe` in every cycle but an expiry issue, as the
-  expected slot of the op. The `ptr_host_slot` tasks of `make formal` prove
-  that the slot can change the pipeline's state and outputs only through an
-  op issued on a host grant. `prove` runs two copies of the pipeline whose
-  expected slots differ in every op but a host delete, a clear way and an
-  expiry, and finds their outputs equal. `issue` proves that `ptr_ord`
-  issues host ops only on the data slot grant and expiries only on their
-  own. The pipeline was proved with 2 orders, and `ptr_ord` with 16 orders
-  and its RAM macros as black boxes. That `ptr_ord` reads the op, way and
-  buckets only on a grant is seen in its RTL and is not proved.
+  `ptr_ord` grants it the key port or the data slot. The `ptr_host_slot`
+  tasks of `make formal` prove that the slot, which `ptr_ord_pipe` also
+  takes as the expected slot of every op but an expiry, acts on the
+  pipeline only through ops issued on a host grant. That `ptr_ord` reads
+  the op, way and buckets only on a grant is seen in its RTL and is not
+  proved.
 - On two cores CI spends most of its time building models. The build step
   of the coverage models took 57 of its 66 minutes, beside the mutants and
   the proofs, and every test waits until all the models are built. The
