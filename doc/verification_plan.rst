@@ -481,6 +481,14 @@ table of tests says.
    * - ``age_answer_written``
      - ``ptr_ord_age_checker``
      - A checked mark writes the answered bit of a word in the age-queue RAM
+   * - ``two_scopes_done_together``, ``scope_requested_mid_pass``
+     - ``ptr_ord_walk_checker``
+     - Two or more mass-cancel scopes are done at one pass boundary, and an
+       ``MC_CMD`` arrives outside a boundary while a scope is pending
+   * - ``expired_request_marked``, ``poisoned_entry_walked``
+     - ``ptr_ord_walk_checker``
+     - An expiry op marks the pending request of its order expired, and the
+       walker visits a data slot whose entry is poisoned
    * - ``swap_inside_burst``
      - ``ptr_ref_checker``
      - The active bank changes between two inbound frames admitted 8 cycles
@@ -685,6 +693,10 @@ way.
    * - ``refused_command_data[min]``
      - A read of an unknown table code completes with bad command and
        leaves ``TBL_DATA`` zero
+   * - ``table_read_unused_words[min]``
+     - A read of one entry of every table with fewer than eight data words,
+       over a marker the host wrote in ``TBL_DATA``. Every word past the
+       table's own words must read zero
    * - ``seq_error_inbound[min]``
      - Double-bit error in one session's inbound sequence entry while three
        other accounts trade at line rate. The next frame of the session is
@@ -805,8 +817,7 @@ way.
        after the scrubber's rewrite of that way, each rewrite predicted from
        the last one seen, with the error planted 40 cycles ahead. The checks
        are those of ``key_single_neighbours``, and no table op holds the key
-       of the error's way, so each error must add exactly one. Marked as an
-       expected failure (see Known issues in the README)
+       of the error's way, so each error must add exactly one
    * - ``position_single_neighbours[min]``
      - Resting buys on 200 positions find two accounts' positions in one set.
        Six single-bit errors are planted in the key, executed net, open buy
@@ -1198,9 +1209,11 @@ order in a read that completes 19 cycles after its ``c0``.
 ``CNT_ECC_SINGLE`` first shows the host read in a read that completes 9
 cycles after the ``TBL_CMD`` write, while ``TBL_STATUS`` reads idle from a
 setup phase 7 cycles after it. A counter read set up in the first idle
-cycle therefore misses the count. The Errors and fail-closed section says
-"after busy clears" and can be read either way on that cycle, so the test
-takes the cycle in which busy clears to be the first idle cycle.
+cycle therefore misses the count. The test takes the cycle in which busy
+clears to be the first idle cycle, and expects the count in the read set up
+in the cycle after it. That is sooner than the Errors and fail-closed
+section requires, which is a read set up 32 or more cycles after busy
+clears.
 
 A session reset keeps ``TBL_STATUS`` busy for 21 cycles. Every order whose
 ``c0`` came 15 or more cycles after the write saw all five entries reset,
@@ -1230,7 +1243,7 @@ these:
 * a cover property of ``dv/sva`` with no hit, or one missing from the data.
 
 Points are merged by source file, line and kind, so the unit builds, the
-two top-level sizes and every instance of a module add to the same point.
+three top-level sizes and every instance of a module add to the same point.
 The script prints a table of hit and total points per file, the two
 figures from ``verilator_coverage``, every cover property with its count,
 and writes ``build/cov/merged.info`` (lcov) and annotated sources to
@@ -1519,8 +1532,7 @@ The following are not exercised by any top-level test:
 * a new order with another key that lands in a way while it is cleared,
   because the test can place a key only where the same key was before;
 * an account field at or above ``NUM_SESSIONS`` when a sequence entry error
-  is found, and a feedback frame whose session entry is uncorrectable, whose
-  outcome the specification does not give;
+  is found;
 * a full-bucket reject on the intermediate and maximum builds;
 * host writes to live tables other than the inbound sequence and exposure
   entries of ``host_write_order_sweep`` and the session entries of a
@@ -1529,7 +1541,7 @@ The following are not exercised by any top-level test:
 * the throttle entry left by a session reset with messages in flight;
 * counters other than ``CNT_ORD_RX``, ``CNT_REJECTED`` and
   ``CNT_ECC_SINGLE`` read in their counting cycle;
-* a swap while messages are in flight on the maximum build.
+* a swap while messages are in flight on the maximum build;
 * a double-bit error in a position key word found by the scrubber, whose
   owner is unknown;
 * whether the scrubber logs a poisoned exposure or position entry again on
@@ -1542,8 +1554,13 @@ Known failures
 --------------
 
 Tests that fail against the current RTL stay in the suite as expected
-failures, each with a one-line reason in its pytest entry, and are listed in
-the known issues of the README. No test in ``dv/top/test_top.py`` fails.
+failures, each with a one-line reason in its pytest entry, and are listed
+under Known issues in the README. No test in ``dv/top/test_top.py`` fails.
+
+In ``dv/top/test_mixed.py``, ``lookups_meet_single_error`` and
+``mixed_stress_402`` are expected failures, because a session entry with a
+single-bit error can be counted twice in ``CNT_ECC_SINGLE`` (see
+Mixed-feature stress).
 
 No test of ``dv/top/test_meeting.py`` fails. Two of its tests found
 one-cycle faults that were settled in the design. A ``TBL_CMD``,
