@@ -60,10 +60,11 @@ ASAP7 with its SRAM macros.
 - Sizes checked at elaboration: powers of two within the stated ranges.
 - A C register header, [sw/ptr_regs.h](sw/ptr_regs.h).
 
-The specification is [doc/interface.rst](doc/interface.rst). The units and
-their timing are in [doc/microarchitecture.rst](doc/microarchitecture.rst),
-the tests in [doc/verification_plan.rst](doc/verification_plan.rst) and the
-design review in [doc/design_review.rst](doc/design_review.rst).
+The specification is the
+[Innisfail-PTR interface specification](doc/interface.rst). The units and
+their timing are in [Innisfail-PTR microarchitecture](doc/microarchitecture.rst),
+the tests in the [Innisfail-PTR verification plan](doc/verification_plan.rst)
+and the findings of the plan reviews in [Design review](doc/design_review.rst).
 
 ## Building and testing
 
