@@ -60,10 +60,11 @@ ASAP7 with its SRAM macros.
 - Sizes checked at elaboration: powers of two within the stated ranges.
 - A C register header, [sw/ptr_regs.h](sw/ptr_regs.h).
 
-The specification is [doc/interface.rst](doc/interface.rst). The units and
-their timing are in [doc/microarchitecture.rst](doc/microarchitecture.rst),
-the tests in [doc/verification_plan.rst](doc/verification_plan.rst) and the
-design review in [doc/design_review.rst](doc/design_review.rst).
+The specification is the
+[Innisfail-PTR interface specification](doc/interface.rst). The units and
+their timing are in [Innisfail-PTR microarchitecture](doc/microarchitecture.rst),
+the tests in the [Innisfail-PTR verification plan](doc/verification_plan.rst)
+and the findings of the plan reviews in [Design review](doc/design_review.rst).
 
 ## Building and testing
 
@@ -103,7 +104,7 @@ Other targets run outside CI:
 | `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
 | `make synth` | Synthesizes the full-size design with the OpenROAD flow, keeping the eight units as modules so that the report gives cells per unit, and times it at the slow corner before placement |
 | `make gls` | Synthesizes `ptr_top` at the minimum sizes and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
-| `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count, unrouted nets and the result of the flow's final power-grid check of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops |
+| `make pnr` | Lays out units one by one at the minimum sizes (64 sessions, 1,024 instruments, 4,096 orders) with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, and prints cells, area, macros, setup and hold slack at WC and BC, router DRC count, unrouted nets and the result of the flow's final power-grid check of each run. `PNR_UNITS` picks the units. The whole gate is far past 40,000 cells even at those sizes. The constraints give every unit port its own minimum and maximum delay from what drives and receives it at the top level, counted from the clock at the unit's own flops. The hold repair after global routing adds 30 ps to the hold requirement at the macros (as clock uncertainty at their clock pins) and 10 ps at the outputs, and timing repair from clock tree synthesis on may add buffers up to 40% of the instances |
 | `make grid` | Runs the flow for each unit in `GRID_UNITS` through the floorplan and power grid only, then counts the M4 to M5 via columns of VDD and VSS on every macro and runs `check_power_grid` on both nets, with the logic cells removed because they are not placed yet |
 | `make cells` | Synthesizes each unit in `CELL_UNITS` alone at the minimum sizes with the flow's synthesis step, once flattened as `make pnr` lays it out and once with the unit's own submodules kept, prints the cells and macros of the unit and of each submodule, and times the flattened netlist at the WC corner after pre-placement buffering as `make synth` does |
 
@@ -117,20 +118,20 @@ Other targets run outside CI:
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
 | `CNT_ECC_SINGLE` after a corrected read | Within 32 cycles of the read | Each of 18 planted words, one in every table and bank, shown by the first read of the counter set up 3 to 10 cycles after its rewrite or busy clear (`ecc_count_latency`) | `make test` |
-| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) | `make coverage` |
-| Cover points of the verification plan | Every one hit | 50 of 50 | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) on revision 6505aa4 | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) on revision 6505aa4 | `make coverage` |
+| Cover points of the verification plan | Every one hit | 50 of 50 on revision 6505aa4 | `make coverage` |
 | Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on this revision (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
-| Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps | `make cells` |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4 (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
+| Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps on revision 6505aa4 | `make cells` |
 | Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
-| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4, whose code is that of this revision); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
 ### Unit layouts
@@ -213,12 +214,12 @@ flattened, as `make pnr` lays it out, and once with the unit's own
 submodules kept, which gives the cells of each submodule. Keeping the
 submodules stops optimization across their ports, so the kept total is the
 larger. Cells include the macros. The tables compare revision 7f41e4f with
-this one, both from `make cells` with one thread. In between, the position
-table came to decode only the key words and one way per op, the order
-records lost their key words, and `ptr_ord` gained the concurrent mass
-cancel and the slot check of age-queue marks.
+revision 6505aa4, both from `make cells` with one thread. In between, the
+position table came to decode only the key words and one way per op, the
+order records lost their key words, and `ptr_ord` gained the concurrent
+mass cancel and the slot check of age-queue marks.
 
-| `ptr_exp` | Cells, 7f41e4f | Cells, this revision | Macros |
+| `ptr_exp` | Cells, 7f41e4f | Cells, 6505aa4 | Macros |
 |---|---|---|---|
 | Flattened, as laid out | 57,718 | 37,545 | 87 |
 | Submodules kept | 60,417 | 39,205 | 87 |
@@ -226,7 +227,7 @@ cancel and the slot check of age-queue marks.
 | `u_position` (`ptr_exp_position`) | 42,432 | 21,539 | 72 |
 | `u_exposure` (`ptr_exp_exposure`) | 15,233 | 14,914 | 15 |
 
-| `ptr_ord` | Cells, 7f41e4f | Cells, this revision | Macros now |
+| `ptr_ord` | Cells, 7f41e4f | Cells, 6505aa4 | Macros now |
 |---|---|---|---|
 | Flattened, as laid out | 59,919 | 47,860 | 52 |
 | Submodules kept | 74,516 | 63,029 | 52 |
@@ -379,20 +380,20 @@ because those stripes meet other M6 stripes.
   but the pins' own wirelength estimate doubled (249,000 µm against
   118,000 µm). That floorplan has not been placed or routed.
 - `ptr_ord` is still past its 40,000-cell aim at the minimum sizes: 47,860
-  cells and 52 macros flattened (`make cells CELL_UNITS=ptr_ord`), down
-  from 59,919 on revision 7f41e4f. The order records no longer hold key
-  words (each record fell from about 4,600 cells to 1,447, and the key
-  write stage from 6,144 to 2,013), but the concurrent mass cancel and the
-  age-queue slot check added about 5,000 (`u_walk` 2,333, the 16-entry
-  expiry FIFO 2,225, `u_age` 3,470). What is left is mostly the key table
-  with its 32 decoders and placement search (16,972), the data-table
-  pipeline (12,879) and the six fault queues (7,798). This was the second
-  reduction of the unit. `ptr_exp` meets the aim with 37,545 cells. Neither
-  unit has been laid out. The `make gls` and `make synth` figures above
-  were taken before these changes, and no size below the minimum has been
-  tried.
+  cells and 52 macros flattened on revision 6505aa4
+  (`make cells CELL_UNITS=ptr_ord`), down from 59,919 on revision 7f41e4f.
+  The order records no longer hold key words (each record fell from about
+  4,600 cells to 1,447, and the key write stage from 6,144 to 2,013), but
+  the concurrent mass cancel and the age-queue slot check added about 5,000
+  (`u_walk` 2,333, the 16-entry expiry FIFO 2,225, `u_age` 3,470). What is
+  left is mostly the key table with its 32 decoders and placement search
+  (16,972), the data-table pipeline (12,879) and the six fault queues
+  (7,798). This was the second reduction of the unit. `ptr_exp` meets the
+  aim with 37,545 cells. Neither unit has been laid out. The `make gls` and
+  `make synth` figures above were taken before these changes, and no size
+  below the minimum has been tried.
 - `ptr_ctl` keeps its 16-entry error log in flops, which takes 19,481 of
-  its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`).
+  its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`, revision 6505aa4).
 - Earlier layout attempts found four failing paths, and each is now fixed
   in the RTL: `gate_ready` is registered in `ptr_ctl`, `gc_pending` is
   registered from next state in `ptr_egress`, the egress payload beats are
@@ -405,7 +406,7 @@ because those stripes meet other M6 stripes.
   one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
   in cycle 5,554. That netlist was not kept and the X was not traced. The
   netlist of the revision before the unit reductions and the netlist of
-  this revision both pass.
+  revision 247ef78 both pass.
 - The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
   Liberty. `ptr_regfile` ties the mask high on the assumption that a set
   bit is written, as the simulation model does.
@@ -417,17 +418,12 @@ because those stripes meet other M6 stripes.
   `mres_open_within_total` assertion checks that in every simulation). The
   proof of row 1 covers `ptr_ord_host` alone, and its harness compares the
   op, slot, way and buckets of a host command only in the cycles in which
-  `ptr_ord` grants it the key port or the data slot. `ptr_ord` also passes
-  that slot to `ptr_ord_pipe` in every cycle but an expiry issue, as the
-  expected slot of the op. The `ptr_host_slot` tasks of `make formal` prove
-  that the slot can change the pipeline's state and outputs only through an
-  op issued on a host grant. `prove` runs two copies of the pipeline whose
-  expected slots differ in every op but a host delete, a clear way and an
-  expiry, and finds their outputs equal. `issue` proves that `ptr_ord`
-  issues host ops only on the data slot grant and expiries only on their
-  own. The pipeline was proved with 2 orders, and `ptr_ord` with 16 orders
-  and its RAM macros as black boxes. That `ptr_ord` reads the op, way and
-  buckets only on a grant is seen in its RTL and is not proved.
+  `ptr_ord` grants it the key port or the data slot. The `ptr_host_slot`
+  tasks of `make formal` prove that the slot, which `ptr_ord_pipe` also
+  takes as the expected slot of every op but an expiry, acts on the
+  pipeline only through ops issued on a host grant. That `ptr_ord` reads
+  the op, way and buckets only on a grant is seen in its RTL and is not
+  proved.
 - On two cores CI spends most of its time building models. The build step
   of the coverage models took 57 of its 66 minutes, beside the mutants and
   the proofs, and every test waits until all the models are built. The
@@ -470,8 +466,9 @@ because those stripes meet other M6 stripes.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
-  word lives no longer than its request. Cell counts and layout figures
-  above predate this change.
+  word lives no longer than its request. The `make gls` and `make synth`
+  cell counts above predate this change, and the `make cells` counts
+  include it.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
