@@ -42,6 +42,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 
+# End the rows 2.3 um above and below a macro, clear of the 2 um halo in
+# which the platform's grid cuts its M5 stripes. With rows ending at 2 um,
+# the top row under a row of macros on ptr_ord had its VDD rail 0.07 um
+# from the stripe ends, pdngen dropped every M2 to M5 via on it (PDN-0195),
+# and check_power_grid failed on that row.
+export MACRO_ROWS_HALO_Y = 2.3
+
 # Space the 46 table macros of ptr_ref 10 um apart and keep standard cells
 # out of only 1 um around each, so that rows remain between the macros. Packed
 # macros pushed the clock tree's leaf buffers up to 128 um away after the tree
