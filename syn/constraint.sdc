@@ -147,11 +147,12 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   }
 }
 
+# Take every clock pin of the macros. all_registers gives only the read
+# clock of a register file, and its write pins are checked against wclk.
+set macro_cells [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
 set macro_clock_pins {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
-  if {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    lappend macro_clock_pins $pin
-  }
+if {[llength $macro_cells]} {
+  set macro_clock_pins [get_pins -quiet -of_objects $macro_cells -filter "is_clock == 1"]
 }
 # Set the macro pins' hold uncertainty every time, so that reading this file
 # without the guard removes it
