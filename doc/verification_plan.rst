@@ -488,6 +488,10 @@ table of tests says.
    * - ``repair_second_waits``
      - ``ptr_ref_repair_checker``
      - A reference table holds two or more lookup repairs at once
+   * - ``lookup_meets_repair``
+     - ``ptr_ref_repair_checker``
+     - A lookup corrects a word of an entry whose repair from an earlier
+       lookup still waits, and counts it again
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -1489,15 +1493,17 @@ puts back is planted again, because the flip then never reaches a reader.
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
      - The run above with seeds 401 and 402, each about 60,000 cycles and
        under 40 seconds. ``mixed_stress_402`` is marked as an expected failure,
-       because one of its planted errors meets the case of
-       ``lookups_meet_single_error``
+       because one of its planted session errors is read by a second lookup
+       before its repair lands, and the model counts it once
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12
        after each other. The same with an account entry, the ack and the
-       order on its two sessions. Each error must add exactly one to
-       ``CNT_ECC_SINGLE``. Marked as an expected failure (see Known issues
-       in the README)
+       order on its two sessions. Each flip is planted 2 cycles before the
+       first read. A session error must add two to ``CNT_ECC_SINGLE`` when
+       the two session reads (order ``c1``, ack ``f2``) are at most 6 cycles
+       apart and one otherwise, and an account error, which only the order
+       reads, must add one
 
 Not yet covered
 ---------------

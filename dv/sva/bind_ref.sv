@@ -42,11 +42,22 @@ bind ptr_ref ptr_ref_checker #(
 
 bind ptr_ref_table ptr_ref_repair_checker #(
     .DEPTH(REPAIR_DEPTH),
-    .LEVEL_W(REPAIR_LEVEL_W)
+    .LEVEL_W(REPAIR_LEVEL_W),
+    .WORDS(WORDS),
+    .INDEX_W(INDEX_W)
 ) u_ptr_ref_repair_checker (
     .clk(clk),
     .rst_n(rst_n),
     .repair_request(repair_request),
     .repair_push_ready(repair_push_ready),
-    .repair_level(repair_level)
+    .repair_level(repair_level),
+    .repair_valid(repair_valid),
+    .repair_bank(repair_bank),
+    .repair_index(repair_index),
+    .lookup_check_valid(lookup_check_valid_reg),
+    .lookup_check_bank(lookup_check_bank_reg),
+    .lookup_check_index(lookup_check_index_reg),
+    .lookup_word_single(lookup_word_single_reg),
+    .lookup_word_double(lookup_word_double_reg),
+    .lookup_fault_push(lookup_fault_push)
 );

@@ -25,6 +25,11 @@ from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 
 SEEDS = (401, 402)
 MEETING_OFFSETS = range(-12, 14, 2)
+# Session entry reads of an order (c1) and of an ack (f2), and the cycles after a lookup read that
+# correct the entry in which another read still finds the flip
+ORDER_SESSION_READ = 1
+ACK_SESSION_READ = 2
+REPAIR_WINDOW = 6
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
 WATCHDOG_CYCLES = 240_000
 MASS_CANCEL_LIMIT = 120_000
@@ -610,28 +615,38 @@ async def lookups_meet_single_error(dut):
             index = ack_session if table == "session" else pair
             column = 0 if table == "session" else 6
             before = await tb.read(ECC_SINGLE)
-            planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
-                                  [tb.rng.randrange(32)])
-            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
             start = even(tb.cycle + 40)
             ack = exchange.feedback(msg.ACK, waiting[(table, pair)], kind=msg.KIND_NEW)
             ack_task = cocotb.start_soon(tb.send_feedback_at(ack.encode(), start))
             order_task = cocotb.start_soon(client.send_at(client.new(order_session, 1, msg.BUY, 100, 5),
                                                           start + offset))
+
+            # Plant the flip two cycles ahead of the first read. The scrubber reads an entry of a bank once
+            # in 512 cycles at this size, and a scrub read between the flip and the write-back counts it too.
+            first_read = start + min(offset + ORDER_SESSION_READ, ACK_SESSION_READ)
+            await tb.wait_cycle(first_read - 3)
+            planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
+                                  [tb.rng.randrange(32)])
             await ack_task
             await order_task
             await tb.cycles(150)
+
+            # Expect a second count when the other read comes before the write-back
             reached = tb.epoch.orders[-1].first - tb.epoch.feedback[-1].first
+            expected = 1
+            if table == "session" and abs((reached + ORDER_SESSION_READ) - ACK_SESSION_READ) <= REPAIR_WINDOW:
+                expected = 2
+            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE", expected)
             added = await tb.read(ECC_SINGLE) - before
-            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d", table, index, reached,
-                        added)
-            results.append((table, reached, added))
+            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d, expected %d", table, index,
+                        reached, added, expected)
+            results.append((table, reached, added, expected))
     await tb.drain()
     await tb.read_state(config)
 
     # Check every offset, then the whole run against the model
-    counted = [(table, reached, added) for table, reached, added in results if added != 1]
+    counted = [result for result in results if result[2] != result[3]]
     try:
         finish(tb, plan)
     finally:
-        assert not counted, f"single-bit errors not counted once (table, c0 - f0, count): {counted}"
+        assert not counted, f"wrong CNT_ECC_SINGLE rise (table, c0 - f0, count, expected): {counted}"

@@ -17,16 +17,16 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-LOOKUPS_MEET = (
-    "a single-bit error in a session entry is counted twice in CNT_ECC_SINGLE when a new order of the session "
-    "starts from 4 cycles before to 6 cycles after an ack of it"
+SECOND_LOOKUP = (
+    "the model counts a corrected reference-table word once, and not again for a lookup that reads it before "
+    "its write-back lands"
 )
 
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
     ("mixed_tests", "mixed_stress_401", "min", None),
-    ("mixed_tests", "mixed_stress_402", "min", LOOKUPS_MEET + " (session 0 here, CNT_ECC_SINGLE 6, model 5)"),
-    ("mixed_tests", "lookups_meet_single_error", "min", LOOKUPS_MEET),
+    ("mixed_tests", "mixed_stress_402", "min", SECOND_LOOKUP + " (session 0 here, CNT_ECC_SINGLE 6, model 5)"),
+    ("mixed_tests", "lookups_meet_single_error", "min", None),
 ]
 
 

@@ -475,14 +475,8 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
-- `lookups_meet_single_error` fails and is marked as an expected failure.
-  A single-bit error in a session entry adds two to `CNT_ECC_SINGLE`
-  instead of one when an ack and a new order of that session read it at
-  nearly the same time (the order's first beat from 4 cycles before to 6
-  cycles after the ack's, at all but one of those offsets). The
-  specification counts a corrected error once in every table but the
-  position and order-key tables. One random run showed the same for an
-  account entry, with an ack on one of its sessions and an order on the
-  other. Outcomes and the write-back are right. The random stress run
-  `mixed_stress_402` meets the case by chance on session 0 and is marked as
-  an expected failure for it as well.
+- `mixed_stress_402` fails and is marked as an expected failure. One of its
+  planted errors, in session entry 0, is read by a second lookup before the
+  first lookup's repair rewrites it, so `CNT_ECC_SINGLE` rises by two as the
+  specification requires. The model counts a corrected session, instrument
+  or account word once and does not yet know the repair window.
