@@ -1492,9 +1492,9 @@ puts back is planted again, because the flip then never reaches a reader.
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
      - The run above with seeds 401 and 402, each about 60,000 cycles and
-       under 40 seconds. ``mixed_stress_402`` is marked as an expected failure,
-       because one of its planted session errors is read by a second lookup
-       before its repair lands, and the model counts it once
+       under 40 seconds. A planted session, instrument or account error adds
+       one more count for every lookup of its entry that the repair window
+       places before the write-back, worked out from the frames' first beats
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12

@@ -253,13 +253,15 @@ class Host:
         tb = self.tb
         bank = await active_bank(tb)
         targets = [
-            ("session entry", *reference_ram("session", bank, 0), 0),
-            ("instrument entry", *reference_ram("instrument", bank, 1), 1),
-            ("account entry", *reference_ram("account", bank, 1), 6),
-            ("session entry", *reference_ram("session", bank, 8), 0),
-            ("instrument entry", *reference_ram("instrument", bank, 12), 3),
+            ("session", 0, 0),
+            ("instrument", 1, 1),
+            ("account", 1, 6),
+            ("session", 8, 0),
+            ("instrument", 12, 3),
         ]
-        for label, path, address, column in targets:
+        for table, index, column in targets:
+            label = f"{table} entry"
+            path, address = reference_ram(table, bank, index)
             before = await tb.read(ECC_SINGLE)
             bit = tb.rng.randrange(39)
             planted = await plant(tb, self.backdoor, label, path, address, column, [bit])
@@ -273,8 +275,13 @@ class Host:
                 await tb.cycles(8)
             corrected = tb.cycle - start
             await tb.cycles(40)
-            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d", label, bit,
-                        corrected, await tb.read(ECC_SINGLE) - before)
+
+            # Count each lookup that reads the flip before the first repair lands
+            repeats = repeat_reads(reference_reads(tb, self.config, table), index, planted.cycle)
+            for cycle in repeats:
+                self.plan.count(cycle + 1, "CNT_ECC_SINGLE")
+            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d, %d lookups again",
+                        label, bit, corrected, await tb.read(ECC_SINGLE) - before, len(repeats))
         self.done.append("single-bit errors")
 
     async def kills(self):
@@ -497,6 +504,44 @@ class Host:
         await tb.write(msg.REG_ACCOUNT_KILL, self.account_kill)
         self.traffic.requests.held.clear()
         self.mass_cancel_cycles = []
+
+
+def reference_reads(tb, config, table):
+    """Lookup cycles and entries of a reference table, taken from the frames seen at the ports."""
+    reads = []
+    for frame in tb.epoch.orders:
+        message = msg.decode(frame.data)
+        session_read = message.session < tb.num_sessions
+        if table == "session" and session_read:
+            reads.append((frame.first + ORDER_SESSION_READ, message.session))
+        elif table == "instrument" and message.instrument < tb.num_instruments:
+            reads.append((frame.first + 3, message.instrument))
+        elif table == "account" and session_read:
+            entry = config.sessions.get(message.session)
+            reads.append((frame.first + 4, entry.account if entry is not None else 0))
+    if table == "session":
+        for frame in tb.epoch.feedback:
+            message = msg.decode(frame.data)
+            if message.session < tb.num_sessions:
+                reads.append((frame.first + ACK_SESSION_READ, message.session))
+    return sorted(reads)
+
+
+def repeat_reads(reads, index, flip):
+    """Lookups of an entry that read a flip again before the repair of the first lookup rewrites it."""
+    busy = {cycle for cycle, _ in reads}
+    mine = [cycle for cycle, entry in reads if entry == index and cycle > flip]
+    if not mine:
+        return []
+
+    # Find the repair read and write, each in the first cycle no lookup takes
+    def free(cycle):
+        while cycle in busy:
+            cycle += 1
+        return cycle
+
+    write = free(free(mine[0] + 3) + 3)
+    return [cycle for cycle in mine[1:] if cycle < write]
 
 
 def first_use(tb, since, used):

@@ -17,15 +17,10 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-SECOND_LOOKUP = (
-    "the model counts a corrected reference-table word once, and not again for a lookup that reads it before "
-    "its write-back lands"
-)
-
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
     ("mixed_tests", "mixed_stress_401", "min", None),
-    ("mixed_tests", "mixed_stress_402", "min", SECOND_LOOKUP + " (session 0 here, CNT_ECC_SINGLE 6, model 5)"),
+    ("mixed_tests", "mixed_stress_402", "min", None),
     ("mixed_tests", "lookups_meet_single_error", "min", None),
 ]
 

@@ -475,8 +475,10 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
-- `mixed_stress_402` fails and is marked as an expected failure. One of its
-  planted errors, in session entry 0, is read by a second lookup before the
-  first lookup's repair rewrites it, so `CNT_ECC_SINGLE` rises by two as the
-  specification requires. The model counts a corrected session, instrument
-  or account word once and does not yet know the repair window.
+- The top-level tests predict the extra `CNT_ECC_SINGLE` counts of a
+  reference entry from the lookups of their own frames only. A scrub or
+  host read that falls between a lookup and its repair also counts the word
+  again, and such a meeting would fail the test. `ecc_single_under_traffic`
+  still expects one count for each planted error, although an ack of
+  session 0 whose session read is at most 6 cycles from an order's would
+  add one for its busy session entry.
