@@ -1504,6 +1504,12 @@ puts back is planted again, because the flip then never reaches a reader.
        the two session reads (order ``c1``, ack ``f2``) are at most 6 cycles
        apart and one otherwise, and an account error, which only the order
        reads, must add one
+   * - ``throttle_pair_single_error[min]``
+     - A single-bit error in a throttle entry, then two orders of its session
+       8, 10, 12, 14, 16 and 24 cycles apart. Each error must add one to
+       ``CNT_ECC_SINGLE``, because a second order that reads the entry before
+       the first order's write lands takes that write instead. Marked as an
+       expected failure (see Known issues in the README)
 
 Not yet covered
 ---------------

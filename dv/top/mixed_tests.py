@@ -4,6 +4,7 @@ import cocotb
 
 from fault_tests import (
     EXPOSURE_RAM,
+    THROTTLE_RAM,
     Backdoor,
     FaultPlan,
     FaultScoreboard,
@@ -30,6 +31,7 @@ MEETING_OFFSETS = range(-12, 14, 2)
 ORDER_SESSION_READ = 1
 ACK_SESSION_READ = 2
 REPAIR_WINDOW = 6
+THROTTLE_GAPS = (8, 10, 12, 14, 16, 24)
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
 WATCHDOG_CYCLES = 240_000
 MASS_CANCEL_LIMIT = 120_000
@@ -695,3 +697,40 @@ async def lookups_meet_single_error(dut):
         finish(tb, plan)
     finally:
         assert not counted, f"wrong CNT_ECC_SINGLE rise (table, c0 - f0, count, expected): {counted}"
+
+
+@cocotb.test()
+async def throttle_pair_single_error(dut):
+    config = standard_config(sessions=8, sessions_per_account=2, instruments=4,
+                             instrument=lambda: Instrument(low=10, high=1000))
+    tb = await bring_up(dut, config, seed=404)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+
+    # Plant an error in a throttle entry, then send two orders of its session
+    results = []
+    for session, gap in enumerate(THROTTLE_GAPS):
+        before = await tb.read(ECC_SINGLE)
+        start = even(tb.cycle + 40)
+        await tb.wait_cycle(start - 6)
+        planted = await plant(tb, backdoor, f"throttle entry {session}", THROTTLE_RAM, session, 0,
+                              [tb.rng.randrange(32)])
+        plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
+        first = cocotb.start_soon(client.send_at(client.new(session, 1, msg.BUY, 100, 5), start))
+        second = cocotb.start_soon(client.send_at(client.new(session, 1, msg.BUY, 100, 5), start + gap))
+        await first
+        await second
+        await tb.cycles(150)
+        added = await tb.read(ECC_SINGLE) - before
+        tb.log.info("throttle entry %d: orders %d cycles apart, CNT_ECC_SINGLE up by %d", session, gap, added)
+        results.append((session, gap, added))
+    await tb.drain()
+    await tb.read_state(config)
+
+    # Expect one count, as the first order writes the entry back before the second reads it or hands it its value
+    counted = [result for result in results if result[2] != 1]
+    try:
+        finish(tb, plan)
+    finally:
+        assert not counted, f"throttle errors not counted once (session, gap, count): {counted}"

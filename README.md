@@ -482,3 +482,10 @@ because those stripes meet other M6 stripes.
   still expects one count for each planted error, although an ack of
   session 0 whose session read is at most 6 cycles from an order's would
   add one for its busy session entry.
+- `throttle_pair_single_error` fails and is marked as an expected failure.
+  A second order of a session whose `c0` is 8 to 12 cycles after the first
+  reads the throttle entry before the first order's write lands and takes
+  that write in place of the word it read. It still counts the corrected
+  word, so `CNT_ECC_SINGLE` rises by two. The slot raises its event from
+  the read in `c5`, whether or not it takes an earlier write there or in
+  `c6` to `c9`.
