@@ -496,6 +496,10 @@ table of tests says.
    * - ``repair_second_waits``
      - ``ptr_ref_repair_checker``
      - A reference table holds two or more lookup repairs at once
+   * - ``lookup_meets_repair``
+     - ``ptr_ref_repair_checker``
+     - A lookup corrects a word of an entry whose repair from an earlier
+       lookup still waits, and counts it again
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -1502,16 +1506,24 @@ puts back is planted again, because the flip then never reaches a reader.
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
      - The run above with seeds 401 and 402, each about 60,000 cycles and
-       under 40 seconds. ``mixed_stress_402`` is marked as an expected failure,
-       because one of its planted errors meets the case of
-       ``lookups_meet_single_error``
+       under 40 seconds. A planted session, instrument or account error adds
+       one more count for every lookup of its entry that the repair window
+       places before the write-back, worked out from the frames' first beats
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12
        after each other. The same with an account entry, the ack and the
-       order on its two sessions. Each error must add exactly one to
-       ``CNT_ECC_SINGLE``. Marked as an expected failure (see Known issues
-       in the README)
+       order on its two sessions. Each flip is planted 2 cycles before the
+       first read. A session error must add two to ``CNT_ECC_SINGLE`` when
+       the two session reads (order ``c1``, ack ``f2``) are at most 6 cycles
+       apart and one otherwise, and an account error, which only the order
+       reads, must add one
+   * - ``throttle_pair_single_error[min]``
+     - A single-bit error in a throttle entry, then two orders of its session
+       8, 10, 12, 14, 16 and 24 cycles apart. Each error must add one to
+       ``CNT_ECC_SINGLE``, because a second order that reads the entry before
+       the first order's write lands takes that write instead. Marked as an
+       expected failure (see Known issues in the README)
 
 Not yet covered
 ---------------

@@ -4,6 +4,7 @@ import cocotb
 
 from fault_tests import (
     EXPOSURE_RAM,
+    THROTTLE_RAM,
     Backdoor,
     FaultPlan,
     FaultScoreboard,
@@ -25,6 +26,12 @@ from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 
 SEEDS = (401, 402)
 MEETING_OFFSETS = range(-12, 14, 2)
+# Session entry reads of an order (c1) and of an ack (f2), and the cycles after a lookup read that
+# correct the entry in which another read still finds the flip
+ORDER_SESSION_READ = 1
+ACK_SESSION_READ = 2
+REPAIR_WINDOW = 6
+THROTTLE_GAPS = (8, 10, 12, 14, 16, 24)
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
 WATCHDOG_CYCLES = 240_000
 MASS_CANCEL_LIMIT = 120_000
@@ -248,13 +255,15 @@ class Host:
         tb = self.tb
         bank = await active_bank(tb)
         targets = [
-            ("session entry", *reference_ram("session", bank, 0), 0),
-            ("instrument entry", *reference_ram("instrument", bank, 1), 1),
-            ("account entry", *reference_ram("account", bank, 1), 6),
-            ("session entry", *reference_ram("session", bank, 8), 0),
-            ("instrument entry", *reference_ram("instrument", bank, 12), 3),
+            ("session", 0, 0),
+            ("instrument", 1, 1),
+            ("account", 1, 6),
+            ("session", 8, 0),
+            ("instrument", 12, 3),
         ]
-        for label, path, address, column in targets:
+        for table, index, column in targets:
+            label = f"{table} entry"
+            path, address = reference_ram(table, bank, index)
             before = await tb.read(ECC_SINGLE)
             bit = tb.rng.randrange(39)
             planted = await plant(tb, self.backdoor, label, path, address, column, [bit])
@@ -268,8 +277,13 @@ class Host:
                 await tb.cycles(8)
             corrected = tb.cycle - start
             await tb.cycles(40)
-            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d", label, bit,
-                        corrected, await tb.read(ECC_SINGLE) - before)
+
+            # Count each lookup that reads the flip before the first repair lands
+            repeats = repeat_reads(reference_reads(tb, self.config, table), index, planted.cycle)
+            for cycle in repeats:
+                self.plan.count(cycle + 1, "CNT_ECC_SINGLE")
+            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d, %d lookups again",
+                        label, bit, corrected, await tb.read(ECC_SINGLE) - before, len(repeats))
         self.done.append("single-bit errors")
 
     async def kills(self):
@@ -494,6 +508,44 @@ class Host:
         self.mass_cancel_cycles = []
 
 
+def reference_reads(tb, config, table):
+    """Lookup cycles and entries of a reference table, taken from the frames seen at the ports."""
+    reads = []
+    for frame in tb.epoch.orders:
+        message = msg.decode(frame.data)
+        session_read = message.session < tb.num_sessions
+        if table == "session" and session_read:
+            reads.append((frame.first + ORDER_SESSION_READ, message.session))
+        elif table == "instrument" and message.instrument < tb.num_instruments:
+            reads.append((frame.first + 3, message.instrument))
+        elif table == "account" and session_read:
+            entry = config.sessions.get(message.session)
+            reads.append((frame.first + 4, entry.account if entry is not None else 0))
+    if table == "session":
+        for frame in tb.epoch.feedback:
+            message = msg.decode(frame.data)
+            if message.session < tb.num_sessions:
+                reads.append((frame.first + ACK_SESSION_READ, message.session))
+    return sorted(reads)
+
+
+def repeat_reads(reads, index, flip):
+    """Lookups of an entry that read a flip again before the repair of the first lookup rewrites it."""
+    busy = {cycle for cycle, _ in reads}
+    mine = [cycle for cycle, entry in reads if entry == index and cycle > flip]
+    if not mine:
+        return []
+
+    # Find the repair read and write, each in the first cycle no lookup takes
+    def free(cycle):
+        while cycle in busy:
+            cycle += 1
+        return cycle
+
+    write = free(free(mine[0] + 3) + 3)
+    return [cycle for cycle in mine[1:] if cycle < write]
+
+
 def first_use(tb, since, used):
     for frame in tb.epoch.orders:
         if frame.first >= since and used(msg.decode(frame.data)):
@@ -610,28 +662,75 @@ async def lookups_meet_single_error(dut):
             index = ack_session if table == "session" else pair
             column = 0 if table == "session" else 6
             before = await tb.read(ECC_SINGLE)
-            planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
-                                  [tb.rng.randrange(32)])
-            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
             start = even(tb.cycle + 40)
             ack = exchange.feedback(msg.ACK, waiting[(table, pair)], kind=msg.KIND_NEW)
             ack_task = cocotb.start_soon(tb.send_feedback_at(ack.encode(), start))
             order_task = cocotb.start_soon(client.send_at(client.new(order_session, 1, msg.BUY, 100, 5),
                                                           start + offset))
+
+            # Plant the flip two cycles ahead of the first read. The scrubber reads an entry of a bank once
+            # in 512 cycles at this size, and a scrub read between the flip and the write-back counts it too.
+            first_read = start + min(offset + ORDER_SESSION_READ, ACK_SESSION_READ)
+            await tb.wait_cycle(first_read - 3)
+            planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
+                                  [tb.rng.randrange(32)])
             await ack_task
             await order_task
             await tb.cycles(150)
+
+            # Expect a second count when the other read comes before the write-back
             reached = tb.epoch.orders[-1].first - tb.epoch.feedback[-1].first
+            expected = 1
+            if table == "session" and abs((reached + ORDER_SESSION_READ) - ACK_SESSION_READ) <= REPAIR_WINDOW:
+                expected = 2
+            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE", expected)
             added = await tb.read(ECC_SINGLE) - before
-            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d", table, index, reached,
-                        added)
-            results.append((table, reached, added))
+            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d, expected %d", table, index,
+                        reached, added, expected)
+            results.append((table, reached, added, expected))
     await tb.drain()
     await tb.read_state(config)
 
     # Check every offset, then the whole run against the model
-    counted = [(table, reached, added) for table, reached, added in results if added != 1]
+    counted = [result for result in results if result[2] != result[3]]
     try:
         finish(tb, plan)
     finally:
-        assert not counted, f"single-bit errors not counted once (table, c0 - f0, count): {counted}"
+        assert not counted, f"wrong CNT_ECC_SINGLE rise (table, c0 - f0, count, expected): {counted}"
+
+
+@cocotb.test()
+async def throttle_pair_single_error(dut):
+    config = standard_config(sessions=8, sessions_per_account=2, instruments=4,
+                             instrument=lambda: Instrument(low=10, high=1000))
+    tb = await bring_up(dut, config, seed=404)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+
+    # Plant an error in a throttle entry, then send two orders of its session
+    results = []
+    for session, gap in enumerate(THROTTLE_GAPS):
+        before = await tb.read(ECC_SINGLE)
+        start = even(tb.cycle + 40)
+        await tb.wait_cycle(start - 6)
+        planted = await plant(tb, backdoor, f"throttle entry {session}", THROTTLE_RAM, session, 0,
+                              [tb.rng.randrange(32)])
+        plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
+        first = cocotb.start_soon(client.send_at(client.new(session, 1, msg.BUY, 100, 5), start))
+        second = cocotb.start_soon(client.send_at(client.new(session, 1, msg.BUY, 100, 5), start + gap))
+        await first
+        await second
+        await tb.cycles(150)
+        added = await tb.read(ECC_SINGLE) - before
+        tb.log.info("throttle entry %d: orders %d cycles apart, CNT_ECC_SINGLE up by %d", session, gap, added)
+        results.append((session, gap, added))
+    await tb.drain()
+    await tb.read_state(config)
+
+    # Expect one count, as the first order writes the entry back before the second reads it or hands it its value
+    counted = [result for result in results if result[2] != 1]
+    try:
+        finish(tb, plan)
+    finally:
+        assert not counted, f"throttle errors not counted once (session, gap, count): {counted}"

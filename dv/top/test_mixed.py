@@ -17,16 +17,17 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-LOOKUPS_MEET = (
-    "a single-bit error in a session entry is counted twice in CNT_ECC_SINGLE when a new order of the session "
-    "starts from 4 cycles before to 6 cycles after an ack of it"
+THROTTLE_PAIR = (
+    "a single-bit error in a throttle entry is counted again by a second order of the session 8 to 12 cycles "
+    "later, which takes the first order's write instead of the word it read"
 )
 
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
     ("mixed_tests", "mixed_stress_401", "min", None),
-    ("mixed_tests", "mixed_stress_402", "min", LOOKUPS_MEET + " (session 0 here, CNT_ECC_SINGLE 6, model 5)"),
-    ("mixed_tests", "lookups_meet_single_error", "min", LOOKUPS_MEET),
+    ("mixed_tests", "mixed_stress_402", "min", None),
+    ("mixed_tests", "lookups_meet_single_error", "min", None),
+    ("mixed_tests", "throttle_pair_single_error", "min", THROTTLE_PAIR),
 ]
 
 
