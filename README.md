@@ -169,6 +169,10 @@ as failed.
 | `ptr_ref` | 2 | Hold margin 10 ps, macros 10 µm apart | 67,296 (46), with 6,529 hold buffers | Global routing | +10.3 / 0 | +10.0 / 0 | Stopped at the start of detailed routing, to free the host for the other checks | `make pnr PNR_UNITS=ptr_ref` |
 | `ptr_chk` | 3 | Revision 7f41e4f, hold margin 10 ps, platform power grid | 24,280 (4), 3,238 µm² | Whole flow | WC +60.4 / 0, BC +162.1 / 0 | WC +45.4 / 0, BC −0.1 / −0.1 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
 | `ptr_fb` | 2 | Revision 7f41e4f, hold margin 10 ps, platform power grid | 31,531 (2), 4,197 µm² | Whole flow | WC +42.6 / 0, BC +239.4 / 0 | WC +34.1 / 0, BC −20.5 / −608.3 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
+| `ptr_egress` | 3 | Revision 2bb477b, hold margin 10 ps, guard bands in every hold repair, project power grid | 15,520 (6) after synthesis | Placement | — | Hold repair in clock tree synthesis stopped at the resizer's buffer limit with 3,404 buffers, −53.8 ps before and −29.3 ps after, at a register-file write-data pin | Not reached | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_chk` | 4 | Revision deda52d, hold margin 10 ps, guard bands in the repair after global routing, project power grid | 24,626 (4), 3,261.2 µm² | Whole flow | WC +61.3 / 0, BC +162.7 / 0 | WC +45.9 / 0, BC +4.6 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_ctl` | 3 | Revision 2bb477b, before `busy_shown_reg`, pins on M4 to M7 four tracks apart, 10 ps output guard in every step | 33,975 (0) after global routing | Global routing; detailed routing had not finished when these figures were recorded | WC +43.4 / 0 | WC +10.0 / 0 against output minimum delays 10 ps tighter than the budgets | First pass 13,521 violations (7,803 of them M2 end-of-line keep-out), the second pass at 5,767 at 80% | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | — | Started for this record and not finished | — | — | — | `make pnr PNR_UNITS=ptr_egress` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -179,12 +183,31 @@ on the split budget (input delay 1,380 ps rather than 600 ps), which is
 stricter for these units.
 
 Only a run that the flow finished or failed on its own counts as an attempt
-at a clean layout. By that rule the third run of `ptr_chk` and the second
-of `ptr_fb` are the first attempts of these units, because every earlier
-run was stopped by hand or by the host's memory limit. Both ran side by
-side with three threads each, while other builds shared the host, and took
-2 h 1 min and 2 h 43 min. Their RTL is that of this revision, and their
-power grid was the platform's, which the final check found connected.
+at a clean layout. By that rule the third and fourth runs of `ptr_chk` are
+its two attempts, and the fourth is clean. Its RTL is that of this
+revision. The second run of `ptr_fb` is its first attempt. The third run of
+`ptr_egress` is its first attempt, and it failed because the guard bands
+below were then applied in every hold repair, not only after global
+routing. The third run of `ptr_ctl` and the fourth of `ptr_egress` had not
+finished when this record was made, so they are not attempts, and the RTL
+of `ptr_ctl` has changed since its run started.
+
+Hold at BC after routing was traced on the routed `ptr_fb` (run 2). Its
+failing endpoints are the write-data, address and enable pins of the two
+sequence-table macros. The repair after global routing had left them at
++10 ps with clock wires estimated from the global route. In the routed
+layout the clock reached the flops that drive those pins 37 ps earlier
+than that estimate at BC, and the macros only 12 ps earlier, so the worst
+macro pin went from +9.2 ps to −20.5 ps. On `ptr_chk` run 3 an output lost 10 ps in
+the same way. `syn/grt_guard.tcl` therefore reads `syn/constraint.sdc`
+again with `PTR_HOLD_GUARD` set before that repair, which adds 30 ps to the
+hold uncertainty at every macro clock pin and tightens every output's
+minimum delay by 10 ps, and reads it again without the guard afterwards, so
+that every later step and the final figures use the budgets as they stand.
+`ptr_chk` run 4 was the first made this way, and its BC hold ended at
++4.6 ps. The macros need 50 ps of hold at every input, so hold repair adds
+many buffers in front of them, and `syn/repair_limit.tcl` lets the resizer
+add buffers up to 40% of the instances rather than 20%.
 
 `ptr_exp` and `ptr_ord` have not been laid out, because each is still far
 past the unit size that the flow lays out in an hour (see Known issues).
@@ -295,31 +318,28 @@ because those stripes meet other M6 stripes.
 ## Known issues
 
 - Layout: the release check of `make pnr` (every net routed, no router
-  DRC violation, no negative setup or hold slack at WC and BC) is met by
-  `ptr_ingress` alone (its fourth run). `ptr_chk` and `ptr_fb` have now
-  been routed through the whole flow with 0 DRC violations, 0 unrouted nets
-  and the power grid connected, but miss hold at BC by 0.1 ps and 20.5 ps
-  (TNS −608.3 ps for `ptr_fb`) while WC hold holds with 45.4 ps and
-  34.1 ps to spare. Hold was repaired before detailed routing with the
-  10 ps margin of `syn/config.mk`. Why the fast-corner slack fell below
-  zero after routing, and which endpoints of `ptr_fb` fail, has not been
-  traced. `ptr_egress` is routed with no DRC violation and no unrouted net,
-  but misses hold at BC by 6.8 ps (its run repaired hold with the older
-  5 ps margin) and failed the flow's power-grid check with the platform's
-  grid. `ptr_ctl` and `ptr_ref` are clean after global routing and have
-  not finished detailed routing in any run, and `ptr_exp` and `ptr_ord`
-  have not been laid out. Detailed routing of a 20,000 to 30,000-cell
-  unit took one and a half to three hours and 7 to 13 GB here, so no more
-  than two could route at once.
+  DRC violation, no negative setup or hold slack at WC and BC, the power
+  grid connected) is met by `ptr_chk` (its fourth run) and by
+  `ptr_ingress` (its fourth run, on an older revision). `ptr_fb` misses
+  hold at BC by 20.5 ps in its one attempt. The cause is traced above, and
+  the guard bands that answer it have not been tried on `ptr_fb` yet. `ptr_egress` has used one attempt (failed in clock
+  tree synthesis, see above). `ptr_ctl` has not finished detailed routing
+  in any run: with its pins spread over M4 to M7 the first pass still left
+  13,521 violations, most of them M2 end-of-line keep-out spread over the
+  core rather than at the pin edges, against 3,187 for `ptr_chk`, and the
+  later passes had not finished. `ptr_ref`, `ptr_exp` and `ptr_ord` have
+  not been laid out on this revision. Detailed routing of a 20,000 to
+  30,000-cell unit takes one and a half to three hours and 7 to 13 GB
+  here, so no more than two route at once.
 - Power grid: the second run of `ptr_egress` failed the flow's final
   power-grid check (PSM-0069) with the platform's grid, which left the VDD
   pins of two sequence-table macros (`fakeram7_64x21`) unconnected. The
   run of `ptr_ingress`, with two macros of the same kind, passed. The
   project's grid (see Power grid) joins every macro through its own
   straps and passes the check on the floorplans of `ptr_egress` and
-  `ptr_ref`. No unit has been routed with it yet, and the failing
-  placement of `ptr_egress` could not be rebuilt, because that run's
-  database was not kept.
+  `ptr_ref`. The fourth run of `ptr_chk` was routed with it and passed the
+  check. The failing placement of `ptr_egress` could not be rebuilt,
+  because that run's database was not kept.
 - Layout of `ptr_ref`: its first run failed in clock tree synthesis,
   because hold repair at the data pins of the instrument-table macros ran
   out of buffers (−435 ps before repair, −236 ps after 9,536 buffers). The
