@@ -67,6 +67,13 @@ ifeq ($(DESIGN_NAME),ptr_ctl)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+
+# Spread ptr_ctl over the whole core. At a density of 0.5 its read-select
+# cells packed up to 1,550 signal pins into a 10 um square against 1,270 on
+# ptr_chk, global placement could not reach its routability target, and the
+# cells filled only two thirds of the core. A density of 0.4 brings the pins
+# per area down to that of ptr_chk and still leaves 15% of the core spare.
+export PLACE_DENSITY = 0.40
 endif
 
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
