@@ -326,8 +326,13 @@ because those stripes meet other M6 stripes.
   tree synthesis, see above). `ptr_ctl` has not finished detailed routing
   in any run: with its pins spread over M4 to M7 the first pass still left
   13,521 violations, most of them M2 end-of-line keep-out spread over the
-  core rather than at the pin edges, against 3,187 for `ptr_chk`, and the
-  later passes had not finished. `ptr_ref`, `ptr_exp` and `ptr_ord` have
+  core rather than at the pin edges, against 3,187 for `ptr_chk`. The
+  second pass left 3,258, where `ptr_chk` had 209, and the later passes had
+  not finished. Against `ptr_chk` its placement carries 27.6 signal pins
+  per µm² of cell area instead of 21.9, mostly wide AND-OR select cells of
+  the error-log and response reads, packed at a density of 0.5 into about
+  two thirds of the core. `syn/config.mk` now places `ptr_ctl` at a density
+  of 0.4, which has not been through a layout yet. `ptr_ref`, `ptr_exp` and `ptr_ord` have
   not been laid out on this revision. Detailed routing of a 20,000 to
   30,000-cell unit takes one and a half to three hours and 7 to 13 GB
   here, so no more than two route at once.
