@@ -171,7 +171,7 @@ as failed.
 | `ptr_fb` | 2 | Revision 7f41e4f, hold margin 10 ps, platform power grid | 31,531 (2), 4,197 µm² | Whole flow | WC +42.6 / 0, BC +239.4 / 0 | WC +34.1 / 0, BC −20.5 / −608.3 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
 | `ptr_egress` | 3 | Revision 2bb477b, hold margin 10 ps, guard bands in every hold repair, project power grid | 15,520 (6) after synthesis | Placement | — | Hold repair in clock tree synthesis stopped at the resizer's buffer limit with 3,404 buffers, −53.8 ps before and −29.3 ps after, at a register-file write-data pin | Not reached | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_chk` | 4 | Revision deda52d, hold margin 10 ps, guard bands in the repair after global routing, project power grid | 24,626 (4), 3,261.2 µm² | Whole flow | WC +61.3 / 0, BC +162.7 / 0 | WC +45.9 / 0, BC +4.6 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
-| `ptr_ctl` | 3 | Revision 2bb477b, before `busy_shown_reg`, pins on M4 to M7 four tracks apart, 10 ps output guard in every step | 33,975 (0) after global routing | Global routing; detailed routing had not finished when these figures were recorded | WC +43.4 / 0 | WC +10.0 / 0 against output minimum delays 10 ps tighter than the budgets | First pass 13,521 violations (7,803 of them M2 end-of-line keep-out), the second pass at 5,767 at 80% | `make pnr PNR_UNITS=ptr_ctl` |
+| `ptr_ctl` | 3 | Revision 2bb477b, before `busy_shown_reg`, pins on M4 to M7 four tracks apart, output minimum delays 10 ps tighter than the budgets in every step and in the final timing | 33,975 (0), 4,115.5 µm² | Whole flow | WC +68.6 / 0, BC +228.2 / 0 | WC +35.1 / 0, BC −1.6 / −3.0 at three bits of the output `now` | 0 DRC (13,521, 3,258, 2,801, 164 and 13 violations after the first five passes), 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ctl` |
 | `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | — | Started for this record and not finished | — | — | — | `make pnr PNR_UNITS=ptr_egress` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
@@ -188,9 +188,14 @@ its two attempts, and the fourth is clean. Its RTL is that of this
 revision. The second run of `ptr_fb` is its first attempt. The third run of
 `ptr_egress` is its first attempt, and it failed because the guard bands
 below were then applied in every hold repair, not only after global
-routing. The third run of `ptr_ctl` and the fourth of `ptr_egress` had not
-finished when this record was made, so they are not attempts, and the RTL
-of `ptr_ctl` has changed since its run started.
+routing. The third run of `ptr_ctl` is its first attempt. It finished with its BC
+hold 1.6 ps short at three output bits, but that run still timed every
+output against a minimum delay 10 ps tighter than its budget. Timed again
+on its final database with the budgets (a script run on that database,
+outside `syn/pnr_report.py`), its BC hold is +2.1 ps at a flop of the
+error log and every other figure is unchanged. The RTL of `ptr_ctl` has
+changed since (one flop), so this run does not stand for this revision. The
+fourth run of `ptr_egress` had not finished when this record was made.
 
 Hold at BC after routing was traced on the routed `ptr_fb` (run 2). Its
 failing endpoints are the write-data, address and enable pins of the two
@@ -323,12 +328,13 @@ because those stripes meet other M6 stripes.
   `ptr_ingress` (its fourth run, on an older revision). `ptr_fb` misses
   hold at BC by 20.5 ps in its one attempt. The cause is traced above, and
   the guard bands that answer it have not been tried on `ptr_fb` yet. `ptr_egress` has used one attempt (failed in clock
-  tree synthesis, see above). `ptr_ctl` has not finished detailed routing
-  in any run: with its pins spread over M4 to M7 the first pass still left
-  13,521 violations, most of them M2 end-of-line keep-out spread over the
-  core rather than at the pin edges, against 3,187 for `ptr_chk`. The
-  second pass left 3,258, where `ptr_chk` had 209, and the later passes had
-  not finished. Against `ptr_chk` its placement carries 27.6 signal pins
+  tree synthesis, see above). `ptr_ctl` routed with 0 DRC violations in its
+  first attempt (revision 2bb477b, before one flop was added) and missed BC
+  hold by 1.6 ps at outputs timed 10 ps tighter than their budgets. Its
+  detailed routing took 2 h 27 min and 13.6 GB, because with its pins spread
+  over M4 to M7 the first pass still left 13,521 violations, most of them
+  M2 end-of-line keep-out spread over the core rather than at the pin
+  edges, against 3,187 for `ptr_chk`. Against `ptr_chk` its placement carries 27.6 signal pins
   per µm² of cell area instead of 21.9, mostly wide AND-OR select cells of
   the error-log and response reads, packed at a density of 0.5 into about
   two thirds of the core. `syn/config.mk` now places `ptr_ctl` at a density
