@@ -340,7 +340,7 @@ because those stripes meet other M6 stripes.
   two thirds of the core. `syn/config.mk` now places `ptr_ctl` at a density
   of 0.4, which has not been through a layout yet. `ptr_ref`, `ptr_exp` and `ptr_ord` have
   not been laid out on this revision. Detailed routing of a 20,000 to
-  30,000-cell unit takes one and a half to three hours and 7 to 13 GB
+  30,000-cell unit takes one and a half to three hours and 7 to 14 GB
   here, so no more than two route at once.
 - Power grid: the second run of `ptr_egress` failed the flow's final
   power-grid check (PSM-0069) with the platform's grid, which left the VDD
