@@ -118,9 +118,9 @@ Other targets run outside CI:
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
 | `CNT_ECC_SINGLE` after a corrected read | Within 32 cycles of the read | Each of 18 planted words, one in every table and bank, shown by the first read of the counter set up 3 to 10 cycles after its rewrite or busy clear (`ecc_count_latency`) | `make test` |
-| Line coverage of `rtl/` | 90% | 98.2% (665 of 677 points, 6 excluded with reasons) on revision 6505aa4 | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.1% (1,365 of 1,392) on revision 6505aa4 | `make coverage` |
-| Cover points of the verification plan | Every one hit | 50 of 50 on revision 6505aa4 | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (666 of 675 points, 6 excluded with reasons) on revision 00d91bd | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.6% (1,364 of 1,384) on revision 00d91bd | `make coverage` |
+| Cover points of the verification plan | Every one hit | 51 of 51 on revision 00d91bd, with 155 tests passing and 1 expected failure | `make coverage` |
 | Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4 (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
@@ -131,7 +131,7 @@ Other targets run outside CI:
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
-| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision 00d91bd it passed in 73 minutes on eight cores that it shared with two layouts at a lower priority, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
 ### Unit layouts
@@ -172,7 +172,7 @@ as failed.
 | `ptr_egress` | 3 | Revision 2bb477b, hold margin 10 ps, guard bands in every hold repair, project power grid | 15,520 (6) after synthesis | Placement | — | Hold repair in clock tree synthesis stopped at the resizer's buffer limit with 3,404 buffers, −53.8 ps before and −29.3 ps after, at a register-file write-data pin | Not reached | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_chk` | 4 | Revision deda52d, hold margin 10 ps, guard bands in the repair after global routing, project power grid | 24,626 (4), 3,261.2 µm² | Whole flow | WC +61.3 / 0, BC +162.7 / 0 | WC +45.9 / 0, BC +4.6 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
 | `ptr_ctl` | 3 | Revision 2bb477b, before `busy_shown_reg`, pins on M4 to M7 four tracks apart, output minimum delays 10 ps tighter than the budgets in every step and in the final timing | 33,975 (0), 4,115.5 µm² | Whole flow | WC +68.6 / 0, BC +228.2 / 0 | WC +35.1 / 0, BC −1.6 / −3.0 at three bits of the output `now` | 0 DRC (13,521, 3,258, 2,801, 164 and 13 violations after the first five passes), 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ctl` |
-| `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | — | Started for this record and not finished | — | — | — | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | 21,361 (6), 3,433.7 µm² | Whole flow | WC +103.3 / 0, BC +236.1 / 0 | WC +39.3 / 0, BC +3.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_egress` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -195,7 +195,9 @@ on its final database with the budgets (a script run on that database,
 outside `syn/pnr_report.py`), its BC hold is +2.1 ps at a flop of the
 error log and every other figure is unchanged. The RTL of `ptr_ctl` has
 changed since (one flop), so this run does not stand for this revision. The
-fourth run of `ptr_egress` had not finished when this record was made.
+fourth run of `ptr_egress` is its second attempt, and it is clean. Its hold
+repair in clock tree synthesis added 3,939 buffers, more than the old 20%
+limit allowed. Its RTL is that of this revision.
 
 Hold at BC after routing was traced on the routed `ptr_fb` (run 2). Its
 failing endpoints are the write-data, address and enable pins of the two
@@ -324,11 +326,12 @@ because those stripes meet other M6 stripes.
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC, the power
-  grid connected) is met by `ptr_chk` (its fourth run) and by
-  `ptr_ingress` (its fourth run, on an older revision). `ptr_fb` misses
+  grid connected) is met by `ptr_chk` and `ptr_egress` on this revision
+  (their fourth runs) and by `ptr_ingress` (its fourth run, on an older
+  revision). `ptr_fb` misses
   hold at BC by 20.5 ps in its one attempt. The cause is traced above, and
-  the guard bands that answer it have not been tried on `ptr_fb` yet. `ptr_egress` has used one attempt (failed in clock
-  tree synthesis, see above). `ptr_ctl` routed with 0 DRC violations in its
+  the guard bands that answer it have not been tried on `ptr_fb` yet.
+  `ptr_ctl` routed with 0 DRC violations in its
   first attempt (revision 2bb477b, before one flop was added) and missed BC
   hold by 1.6 ps at outputs timed 10 ps tighter than their budgets. Its
   detailed routing took 2 h 27 min and 13.6 GB, because with its pins spread
