@@ -351,9 +351,15 @@ because those stripes meet other M6 stripes.
   run of `ptr_ingress`, with two macros of the same kind, passed. The
   project's grid (see Power grid) joins every macro through its own
   straps and passes the check on the floorplans of `ptr_egress` and
-  `ptr_ref`. The fourth run of `ptr_chk` was routed with it and passed the
-  check. The failing placement of `ptr_egress` could not be rebuilt,
-  because that run's database was not kept.
+  `ptr_ref`. The fourth runs of `ptr_chk` and `ptr_egress` were routed with
+  it and passed the check. On the floorplan of `ptr_ord` (`make grid`) every
+  macro was joined, but the VDD check failed on one row of standard cells
+  under a row of macros: the rows ended 2 µm from the macros, where the
+  grid cuts its M5 stripes, and pdngen dropped every M2 to M5 via on that
+  row's rail (PDN-0195). `syn/config.mk` now ends the rows 2.3 µm from the
+  macros, which kept every via on a rebuilt copy of that floorplan. A full
+  `make grid` of `ptr_ord` with this setting, about 45 minutes and 14 GB,
+  has not been run, and its VSS check never ran.
 - Layout of `ptr_ref`: its first run failed in clock tree synthesis,
   because hold repair at the data pins of the instrument-table macros ran
   out of buffers (−435 ps before repair, −236 ps after 9,536 buffers). The
