@@ -428,7 +428,11 @@ because those stripes meet other M6 stripes.
   (`u_walk` 2,333, the 16-entry expiry FIFO 2,225, `u_age` 3,470). What is
   left is mostly the key table with its 32 decoders and placement search
   (16,972), the data-table pipeline (12,879) and the six fault queues
-  (7,798). This was the second reduction of the unit. `ptr_exp` meets the
+  (7,798). This was the second reduction of the unit. A third try
+  reached 45,965 (`make cells`) with a SECDED decoder that classes the
+  syndrome by its weight and a FIFO head read through an AND-OR select. It
+  was not merged, because both modules are in every unit and would change
+  the RTL of units already laid out. `ptr_exp` meets the
   aim with 37,545 cells. Neither unit has been laid out. The `make gls` and
   `make synth` figures above were taken before these changes, and no size
   below the minimum has been tried.
