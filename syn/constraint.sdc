@@ -25,11 +25,13 @@ set unit_input_min 30
 set unit_output_min -30
 
 # Chip-level ports: the session engines and the host bridge launch from and
-# capture into flops near the edge of the gate
+# capture into flops near the edge of the gate. Their outputs change no
+# earlier than 50 ps after the edge, and the gate's outputs must hold as long
+# for their flops.
 set chip_input_max 800
 set chip_input_min 50
 set chip_output_max 800
-set chip_output_min 50
+set chip_output_min -50
 set reset_input_max 600
 set reset_input_min 50
 
