@@ -447,6 +447,10 @@ table of tests says.
    * - ``admission_every_slot``
      - ``ptr_chk_checker``
      - Two inbound frames are admitted 8 cycles apart
+   * - ``throttle_repeat_read``
+     - ``ptr_throttle_checker``
+     - A throttle read corrects a word that an earlier read counted and whose
+       entry has not been written since
    * - ``fill_and_new_order_same_account``
      - ``ptr_exp_checker``
      - A new order and a fill increase for the same account reach

@@ -52,6 +52,7 @@ module ptr_chk_throttle #(
   localparam MAINT_COUNT_W = 4;
   localparam [MAINT_COUNT_W-1:0] MAINT_DECODE = 1;
   localparam [MAINT_COUNT_W-1:0] MAINT_WRITE_BACK = 3;
+  localparam [MAINT_COUNT_W-1:0] MAINT_WRITE_RETRY = 5;
   localparam [MAINT_COUNT_W-1:0] MAINT_DONE = 8;
   localparam [31:0] SESSION_COUNT = NUM_SESSIONS;
   localparam [`PTR_RAW_SESSION_W-1:0] SESSION_LIMIT = SESSION_COUNT[`PTR_RAW_SESSION_W-1:0];
@@ -62,6 +63,7 @@ module ptr_chk_throttle #(
   localparam [TAT_W-1:0] TAT_MAX = {TAT_W{1'b1}};
   localparam [`PTR_FAULT_ENTRY_W-SESSION_W-1:0] ENTRY_PAD = 0;
   localparam [`PTR_ACCOUNT_W-SESSION_W-1:0] ACCOUNT_PAD = 0;
+  localparam REPAIRS = 3;
 
   // Message pipeline, one bit per cycle of the order timeline
   reg [LAST_STAGE:2] stage_reg;
@@ -160,6 +162,22 @@ module ptr_chk_throttle #(
   wire read_double;
   wire message_hit;
   wire maint_hit;
+
+  // Counted words waiting for their rewrite
+  reg [REPAIRS-1:0] repair_valid_reg;
+  reg [REPAIRS*SESSION_W-1:0] repair_addr_reg;
+  reg [REPAIRS*2-1:0] repair_words_reg;
+  wire decode_valid;
+  wire [SESSION_W-1:0] decode_addr;
+  reg [REPAIRS-1:0] repair_match;
+  reg [REPAIRS-1:0] repair_free;
+  reg [1:0] counted_words;
+  reg repair_found;
+  reg repair_room;
+  reg [REPAIRS-1:0] repair_alloc;
+  wire [1:0] new_single_word;
+  wire count_single;
+  wire record_repair;
 
   // Faults
   reg fault_valid_reg;
@@ -450,8 +468,11 @@ module ptr_chk_throttle #(
   // Arbitrate the RAM port
   // Reads use even cycles and writes odd ones. The slot write in c17 comes
   // first, then a corrected write-back, then a host write. A write-back that
-  // loses its cycle is dropped and left to the next scrub pass.
-  assign maint_write = maint_busy_reg && (maint_count_reg == MAINT_WRITE_BACK) && maint_write_back_reg &&
+  // loses its cycle to a slot write goes two cycles later, which no slot write
+  // can take, because slots are eight cycles apart. Its own write clears
+  // maint_write_back_reg through maint_hit, so it never writes twice.
+  assign maint_write = maint_busy_reg &&
+      ((maint_count_reg == MAINT_WRITE_BACK) || (maint_count_reg == MAINT_WRITE_RETRY)) && maint_write_back_reg &&
       !message_write_reg;
   assign host_write = init_done_reg && phase && host_pending_reg && host_is_write && !message_write_reg &&
       !maint_write;
@@ -530,6 +551,70 @@ module ptr_chk_throttle #(
   assign read_double = |read_double_word;
   assign read_single = (|read_single_word) && !read_double;
 
+  // Find the corrected words of the entry already counted
+  // Every read that corrects a word is followed by a write of its entry: the
+  // slot's write in c17, which a later slot of the session takes in place of
+  // its read, or the maintenance write-back. A read between the counted read
+  // and that write sees the same corrupted copy, so its words are not counted
+  // again. Two slots and one maintenance read can wait at once.
+  assign decode_valid = stage_reg[5] || maint_decode;
+  assign decode_addr = stage_reg[5] ? session_reg : maint_addr_reg;
+
+  always @(*) begin : find_repair
+    integer repair;
+    counted_words = 2'b00;
+    repair_found = 1'b0;
+    repair_room = 1'b0;
+    repair_alloc = {REPAIRS{1'b0}};
+    for (repair = 0; repair < REPAIRS; repair = repair + 1) begin
+      repair_match[repair] = repair_valid_reg[repair] &&
+          (repair_addr_reg[repair*SESSION_W+:SESSION_W] == decode_addr);
+      repair_free[repair] = !repair_valid_reg[repair];
+      if (repair_match[repair]) begin
+        counted_words = counted_words | repair_words_reg[repair*2+:2];
+        repair_found = 1'b1;
+      end
+      if (repair_free[repair] && !repair_room) begin
+        repair_alloc[repair] = 1'b1;
+        repair_room = 1'b1;
+      end
+    end
+  end
+
+  assign new_single_word = read_double ? 2'b00 : (read_single_word & ~counted_words);
+  assign count_single = decode_valid && (|new_single_word);
+
+  // Record a counted entry unless its write lands in this cycle
+  assign record_repair = count_single && !(table_write && (ram_addr == decode_addr));
+
+  always @(posedge clk) begin : hold_repair
+    integer repair;
+    if (!rst_n) begin
+      repair_valid_reg <= {REPAIRS{1'b0}};
+    end else begin
+      for (repair = 0; repair < REPAIRS; repair = repair + 1) begin
+        if (repair_valid_reg[repair] && table_write &&
+            (repair_addr_reg[repair*SESSION_W+:SESSION_W] == ram_addr)) begin
+          repair_valid_reg[repair] <= 1'b0;
+        end else if (record_repair && !repair_found && repair_alloc[repair]) begin
+          repair_valid_reg[repair] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : fill_repair
+    integer repair;
+    for (repair = 0; repair < REPAIRS; repair = repair + 1) begin
+      if (record_repair && repair_found && repair_match[repair]) begin
+        repair_words_reg[repair*2+:2] <= repair_words_reg[repair*2+:2] | new_single_word;
+      end else if (record_repair && !repair_found && repair_alloc[repair]) begin
+        repair_addr_reg[repair*SESSION_W+:SESSION_W] <= decode_addr;
+        repair_words_reg[repair*2+:2] <= new_single_word;
+      end
+    end
+  end
+
   // Report ECC events of slot and scrub reads
   // A slot names the account of its session. A scrub read has no owner, so an
   // uncorrectable scrub error is raised with the global bit. A host read
@@ -538,8 +623,8 @@ module ptr_chk_throttle #(
     if (!rst_n) begin
       fault_valid_reg <= 1'b0;
     end else begin
-      fault_valid_reg <= (stage_reg[5] && (read_single || read_double)) ||
-          (maint_decode && (read_single || (read_double && !maint_host_reg)));
+      fault_valid_reg <= (stage_reg[5] && (count_single || read_double)) ||
+          (maint_decode && (count_single || (read_double && !maint_host_reg)));
     end
   end
 
@@ -555,7 +640,8 @@ module ptr_chk_throttle #(
       fault_entry_reg   <= maint_addr_reg;
     end
     fault_cause_reg <= read_double ? `PTR_CAUSE_ECC_DOUBLE : `PTR_CAUSE_ECC_SINGLE;
-    fault_words_reg <= {1'b0, read_single_word[0]} + {1'b0, read_single_word[1]};
+    fault_words_reg <= read_double ? {1'b0, read_single_word[0]} + {1'b0, read_single_word[1]} :
+        {1'b0, new_single_word[0]} + {1'b0, new_single_word[1]};
   end
 
   // Drive the outputs

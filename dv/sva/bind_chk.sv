@@ -43,3 +43,16 @@ bind ptr_chk ptr_chk_props u_ptr_chk_props (
     .out_kind     (out_kind),
     .out_buf      (out_buf)
 );
+
+bind ptr_chk_throttle ptr_throttle_checker u_ptr_throttle_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .decode_valid (decode_valid),
+    .read_single  (read_single),
+    .count_single (count_single),
+    .record_repair(record_repair),
+    .repair_found (repair_found),
+    .repair_room  (repair_room),
+    .maint_write  (maint_write),
+    .message_write(message_write_reg)
+);

@@ -6,6 +6,7 @@ dv/sva/ptr_io_checker.sv
 dv/sva/ptr_ref_checker.sv
 dv/sva/ptr_ref_repair_checker.sv
 dv/sva/ptr_chk_checker.sv
+dv/sva/ptr_throttle_checker.sv
 dv/sva/ptr_exp_checker.sv
 dv/sva/ptr_exp_fault_checker.sv
 dv/sva/ptr_ord_checker.sv

@@ -17,17 +17,12 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-THROTTLE_PAIR = (
-    "a single-bit error in a throttle entry is counted again by a second order of the session 8 to 12 cycles "
-    "later, which takes the first order's write instead of the word it read"
-)
-
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
     ("mixed_tests", "mixed_stress_401", "min", None),
     ("mixed_tests", "mixed_stress_402", "min", None),
     ("mixed_tests", "lookups_meet_single_error", "min", None),
-    ("mixed_tests", "throttle_pair_single_error", "min", THROTTLE_PAIR),
+    ("mixed_tests", "throttle_pair_single_error", "min", None),
 ]
 
 
