@@ -43,6 +43,7 @@ bind ptr_top ptr_io_checker u_io_checker (
     .rst_n(rst_n),
     .gate_ready(gate_ready),
     .s_ord_tready(s_ord_tready),
+    .s_fb_tready(s_fb_tready),
     .m_exch_tvalid(m_exch_tvalid),
     .m_client_tvalid(m_client_tvalid),
     .slot_valid(slot_valid),

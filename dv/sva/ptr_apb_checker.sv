@@ -57,4 +57,9 @@ module ptr_apb_checker #(
   no_x_read_data :
   assert property (@(posedge clk) disable iff (!rst_n) read_done |-> !$isunknown(prdata));
 
+  // Hold every transfer off in reset, the first cycle of reset included, so
+  // this one is not disabled by reset
+  pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
 endmodule

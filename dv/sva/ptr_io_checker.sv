@@ -9,6 +9,7 @@ module ptr_io_checker #(
     input logic                 rst_n,
     input logic                 gate_ready,
     input logic                 s_ord_tready,
+    input logic                 s_fb_tready,
     input logic                 m_exch_tvalid,
     input logic                 m_client_tvalid,
     input logic                 slot_valid,
@@ -127,6 +128,14 @@ module ptr_io_checker #(
   // Keep the streams idle until the init sweep is done
   idle_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !gate_ready |-> !s_ord_tready && !m_exch_tvalid && !m_client_tvalid);
+
+  // Take no inbound beat while in reset, the first cycle of reset included,
+  // so these are not disabled by reset
+  ord_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
+
+  fb_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_fb_tready);
 
   // Keep control outputs known out of reset
   known_controls :
