@@ -656,9 +656,11 @@ module ptr_ctl #(
 
   // Capture read data in the setup phase
   // The address is stable from setup to access, so the data is registered a
-  // cycle early to keep pready high without a path from paddr to prdata.
+  // cycle early to avoid wait states without a path from paddr to prdata. A
+  // read held by reset is loaded again in every reset cycle, so that it
+  // returns the state after reset rather than before it.
   always @(posedge clk) begin
-    if (apb_read_setup) begin
+    if (apb_read_setup || !rst_n) begin
       prdata_reg <= read_value;
     end
   end
@@ -677,7 +679,8 @@ module ptr_ctl #(
 
   // Drive outputs
   assign s_apb_prdata = prdata_reg;
-  assign s_apb_pready = 1'b1;
+  // Hold every transfer while in reset, from the first cycle with rst_n low
+  assign s_apb_pready = rst_n;
   assign s_apb_pslverr = command_refused;
   assign irq = |(irq_status_reg & irq_enable_reg);
 

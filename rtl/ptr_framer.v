@@ -51,7 +51,9 @@ module ptr_framer (
 
   // Take a first beat only on phase 0, eight or more cycles after the last
   // one. A short frame therefore keeps tready low for the rest of its slot.
-  assign ready = (state_reg == STATE_IDLE) ? (!phase && (gap_count_reg == 3'd0) && start_allow) : 1'b1;
+  // rst_n gates ready directly, because the frame state only resets at the
+  // end of the first cycle with rst_n low and a beat taken then is lost.
+  assign ready = rst_n && ((state_reg == STATE_IDLE) ? (!phase && (gap_count_reg == 3'd0) && start_allow) : 1'b1);
   assign handshake = s_tvalid && ready;
   assign keep_ok = (s_tkeep == {`PTR_KEEP_W{1'b1}});
   assign last_index = (index_reg == LAST_BEAT);

@@ -137,8 +137,8 @@ module ptr_ctl_checker #(
       mc_done || $fell(mc_busy_now) |=> irq_status_reg[`PTR_IRQ_MC_DONE]);
 
   // Check the APB response
-  pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+  pready_only_out_of_reset :
+  assert property (@(posedge clk) s_apb_pready == rst_n);
 
   pslverr_only_on_commands :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> command_write);

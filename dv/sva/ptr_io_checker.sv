@@ -128,6 +128,10 @@ module ptr_io_checker #(
   idle_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !gate_ready |-> !s_ord_tready && !m_exch_tvalid && !m_client_tvalid);
 
+  // Take no beat in reset, its first cycle included
+  ord_tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
+
   // Keep control outputs known out of reset
   known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
