@@ -129,12 +129,11 @@ module ptr_io_checker #(
   idle_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !gate_ready |-> !s_ord_tready && !m_exch_tvalid && !m_client_tvalid);
 
-  // Take no inbound beat while in reset, the first cycle of reset included,
-  // so these are not disabled by reset
-  ord_ready_low_in_reset :
+  // Take no beat in reset, its first cycle included
+  ord_tready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
 
-  fb_ready_low_in_reset :
+  fb_tready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_fb_tready);
 
   // Keep control outputs known out of reset
