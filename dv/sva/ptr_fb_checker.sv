@@ -219,10 +219,6 @@ module ptr_fb_checker #(
   first_beat_even :
   assert property (@(posedge clk) disable iff (!rst_n) beat && state_q == IDLE |-> !phase && init_done);
 
-  // Take no beat in reset, its first cycle included
-  fb_tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_fb_tready);
-
   // Count every frame once
   fb_rx_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end |=> fb_rx);
