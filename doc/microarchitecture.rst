@@ -863,6 +863,17 @@ after the decode. Its order events then fall in odd cycles and its scrub
 events, raised one cycle after the scrub check, in even cycles, and the two
 share one fault register.
 
+The throttle table of ``ptr_chk`` has a port of its own. A slot reads its
+entry in ``c4`` and writes it in ``c17``. A slot 8 to 12 cycles behind
+another of the same session reads before that write lands, and takes the
+written value in ``c5`` to ``c9`` in place of its read. A scrub or host read
+uses a read cycle that no slot takes, and writes a corrected entry back two
+cycles after its decode, or four when a slot write takes that cycle. Each
+counted corrected word is remembered with its entry until a write to the
+entry lands, and a read of a remembered entry counts only its other words.
+Two slot reads and one scrub or host read can wait for their writes at
+once, so three records are kept.
+
 Scrub
 -----
 
