@@ -54,5 +54,6 @@ bind ptr_chk_throttle ptr_throttle_checker u_ptr_throttle_checker (
     .repair_found (repair_found),
     .repair_room  (repair_room),
     .maint_write  (maint_write),
-    .message_write(message_write_reg)
+    .message_write(message_write_reg),
+    .repair_valid (repair_valid_reg)
 );
