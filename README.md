@@ -530,3 +530,10 @@ because those stripes meet other M6 stripes.
   word, so `CNT_ECC_SINGLE` rises by two. The slot raises its event from
   the read in `c5`, whether or not it takes an earlier write there or in
   `c6` to `c9`.
+- Seven tests of `dv/top/test_count.py` fail and are marked as expected
+  failures: `session_pair_count` and the scrub and host tests of the
+  session, instrument and account tables. A session, instrument or account
+  word with a single-bit error that a second read (a lookup, a scrub read
+  or a host read) meets before the first read's repair lands is counted by
+  both, so `CNT_ECC_SINGLE` rises by two, or by three when an order, an ack
+  and a host read meet on a session entry.
