@@ -922,6 +922,19 @@ instrument and account tables are looked up at most once in 8 cycles and
 hold at most two. The bound checker ``ptr_ref_repair_checker`` asserts that
 a table never holds four.
 
+A lookup, scrub, copy or host read that counts a corrected word leaves a
+record of its entry (bank, index and counted words) until a write of the
+entry lands, and a later read of a recorded entry counts only the words the
+record lacks. A repair or copy repair that finds nothing to write drops the
+record. Records are matched in the check stage and cleared one cycle after
+the write, so that a read issued just before the write still finds its
+record. Each record stands for a waiting lookup repair (at most three), a
+waiting copy repair (at most four), an op in the read or check stage or a
+queued write (at most four together), a host write that dropped a
+write-back, or a write of the last cycle, so a table keeps 13 records and
+``ptr_ref_repair_checker`` asserts that a new record always finds a free
+one.
+
 ``make scrub`` measures the time to correct an error planted at the end of
 every table and bank at the default sizes.
 

@@ -503,7 +503,15 @@ table of tests says.
    * - ``lookup_meets_repair``
      - ``ptr_ref_repair_checker``
      - A lookup corrects a word of an entry whose repair from an earlier
-       lookup still waits, and counts it again
+       lookup still waits
+   * - ``lookup_repeat_read``, ``check_repeat_read``
+     - ``ptr_ref_repair_checker``
+     - A lookup, or a scrub, host or copy read, corrects only words that an
+       earlier read counted and whose entry has not been written since
+   * - ``records_three_held``
+     - ``ptr_ref_repair_checker``
+     - A reference table holds records of three or more counted entries at
+       once
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -1510,24 +1518,29 @@ puts back is planted again, because the flip then never reaches a reader.
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
      - The run above with seeds 401 and 402, each about 60,000 cycles and
-       under 40 seconds. A planted session, instrument or account error adds
-       one more count for every lookup of its entry that the repair window
-       places before the write-back, worked out from the frames' first beats
+       under 40 seconds. Each planted single-bit error must add exactly one
+       to ``CNT_ECC_SINGLE``, however many lookups read it before its
+       write-back
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12
        after each other. The same with an account entry, the ack and the
        order on its two sessions. Each flip is planted 2 cycles before the
-       first read. A session error must add two to ``CNT_ECC_SINGLE`` when
-       the two session reads (order ``c1``, ack ``f2``) are at most 6 cycles
-       apart and one otherwise, and an account error, which only the order
-       reads, must add one
+       first read, and each error must add exactly one to ``CNT_ECC_SINGLE``,
+       also when both session reads (order ``c1``, ack ``f2``) come before
+       the repair's write
+   * - ``host_read_meets_lookup[min]``
+     - A single-bit error in a session entry, then a new order of that
+       session and a host ``TBL_CMD`` read of the entry, the ``TBL_CMD``
+       write from 12 cycles before to 12 after the order's first beat. Each
+       error must add exactly one to ``CNT_ECC_SINGLE``, also when the host
+       read falls between the lookup and its repair or the lookup between
+       the host read and its write-back
    * - ``throttle_pair_single_error[min]``
      - A single-bit error in a throttle entry, then two orders of its session
        8, 10, 12, 14, 16 and 24 cycles apart. Each error must add one to
        ``CNT_ECC_SINGLE``, because a second order that reads the entry before
-       the first order's write lands takes that write instead. Marked as an
-       expected failure (see Known issues in the README)
+       the first order's write lands takes that write instead
 
 Not yet covered
 ---------------
@@ -1573,10 +1586,7 @@ Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in its pytest entry, and are listed
 under Known issues in the README. No test in ``dv/top/test_top.py`` fails.
 
-In ``dv/top/test_mixed.py``, ``lookups_meet_single_error`` and
-``mixed_stress_402`` are expected failures, because a session entry with a
-single-bit error can be counted twice in ``CNT_ECC_SINGLE`` (see
-Mixed-feature stress).
+No test of ``dv/top/test_mixed.py`` fails.
 
 No test of ``dv/top/test_meeting.py`` fails. Two of its tests found
 one-cycle faults that were settled in the design. A ``TBL_CMD``,

@@ -108,6 +108,13 @@ module ptr_ref_table #(
   localparam COPY_REPAIR_DEPTH = 4;
   localparam COPY_REPAIR_LEVEL_W = 3;
 
+  // Counted entries waiting for their rewrite. Each one has a lookup repair
+  // waiting (at most three), a copy repair waiting (at most four), an op in
+  // the read or check stage or a queued write (at most four together), a
+  // host write that dropped its write-back, or a write that landed in the
+  // last cycle.
+  localparam RECORDS = (REPAIR_DEPTH - 1) + COPY_REPAIR_DEPTH + QUEUE_DEPTH + 2;
+
   // Candidates in priority order
   localparam CANDIDATES = 5;
   localparam C_REPAIR = 0;
@@ -159,6 +166,7 @@ module ptr_ref_table #(
   // Maintenance check stage
   reg check_valid_reg;
   reg [2:0] check_op_reg;
+  reg check_read_bank_reg;
   reg check_write_bank_reg;
   reg [INDEX_W-1:0] check_index_reg;
   reg [DATA_W-1:0] check_data_reg;
@@ -281,6 +289,35 @@ module ptr_ref_table #(
   wire [COPY_REPAIR_LEVEL_W-1:0] copy_repair_level;
   wire [COPY_REPAIR_LEVEL_W-1:0] copy_repair_claim;
   wire copy_repair_room;
+
+  // Counted words
+  reg [RECORDS-1:0] record_valid_reg;
+  reg [RECORDS-1:0] record_bank_reg;
+  reg [RECORDS*INDEX_W-1:0] record_index_reg;
+  reg [RECORDS*WORDS-1:0] record_words_reg;
+  reg written_valid_reg;
+  reg written_bank_reg;
+  reg [INDEX_W-1:0] written_index_reg;
+  reg [RECORDS-1:0] lookup_match;
+  reg [RECORDS-1:0] check_match;
+  reg [RECORDS-1:0] written_match;
+  reg [WORDS-1:0] lookup_counted;
+  reg [WORDS-1:0] check_counted;
+  reg [RECORDS-1:0] lookup_alloc;
+  reg [RECORDS-1:0] check_alloc;
+  wire [WORDS-1:0] lookup_new_words;
+  wire [WORDS-1:0] check_new_words;
+  wire lookup_found;
+  wire check_found;
+  wire lookup_written;
+  wire check_written;
+  wire lookup_count;
+  wire check_count;
+  wire lookup_record;
+  wire check_record;
+  wire lookup_record_new;
+  wire check_record_new;
+  wire check_release;
 
   // Sweep every row of both banks in parallel
   assign init_active = !init_done_reg;
@@ -450,8 +487,8 @@ module ptr_ref_table #(
   assign lookup_check_double = |lookup_word_double_reg;
   assign lookup_error = lookup_check_double;
 
-  // Report lookup errors
-  assign lookup_fault_push = lookup_check_valid_reg && (lookup_check_single || lookup_check_double);
+  // Report lookup errors, with only the corrected words not yet counted
+  assign lookup_fault_push = lookup_check_valid_reg && (lookup_check_double || (|lookup_new_words));
 
   // The lookup has already reported the error, so its repair writes silently.
   assign repair_request = lookup_check_valid_reg &&
@@ -465,7 +502,7 @@ module ptr_ref_table #(
       .rst_n(rst_n),
       .s_valid(lookup_fault_push),
       .s_ready(lookup_fault_push_ready),
-      .s_data(fault_event(lookup_check_double, lookup_check_double ? lookup_word_double_reg : lookup_word_single_reg,
+      .s_data(fault_event(lookup_check_double, lookup_check_double ? lookup_word_double_reg : lookup_new_words,
                           lookup_check_index_reg)),
       .m_valid(lookup_fault_valid),
       .m_ready(lookup_fault_ready),
@@ -680,6 +717,7 @@ module ptr_ref_table #(
   // Check stage
   always @(posedge clk) begin
     check_op_reg <= read_op_reg;
+    check_read_bank_reg <= read_bank_reg;
     check_write_bank_reg <= read_write_bank_reg;
     check_index_reg <= read_index_reg;
     check_data_reg <= check_decoded;
@@ -707,9 +745,10 @@ module ptr_ref_table #(
       (check_op_reg == OP_COPY) ? KIND_COPY : KIND_SCRUB;
   assign push_source = (check_op_reg == OP_HOST_WRITE) ? host_data : check_data_reg;
 
-  // Report check errors, except on repairs and on words already marked
+  // Report check errors, except on repairs, on words already marked and on
+  // corrected words already counted
   assign check_fault = check_valid_reg && check_reads && (check_op_reg != OP_REPAIR) &&
-      (check_op_reg != OP_COPY_REPAIR) && (check_single || check_fresh);
+      (check_op_reg != OP_COPY_REPAIR) && ((|check_new_words) || check_fresh);
 
   ptr_fifo #(
       .WIDTH(FAULT_DATA_W),
@@ -719,12 +758,127 @@ module ptr_ref_table #(
       .rst_n(rst_n),
       .s_valid(check_fault),
       .s_ready(check_fault_push_ready),
-      .s_data(fault_event(check_fresh, check_fresh ? check_fresh_words : check_word_single_reg, check_index_reg)),
+      .s_data(fault_event(check_fresh, check_fresh ? check_fresh_words : check_new_words, check_index_reg)),
       .m_valid(check_fault_valid),
       .m_ready(check_fault_ready),
       .m_data(check_fault_data),
       .level(check_fault_level)
   );
+
+  // Find the corrected words already counted
+  // A read that counts a corrected word leaves a record of its entry until a
+  // write of the entry lands. Until then every read finds the same corrupted
+  // copy, so it counts only the words the record lacks. Records are matched
+  // in the check stage, and a landed write clears them one cycle later, so a
+  // read issued just before the write still finds its record.
+  always @(*) begin : b_record_match
+    integer record;
+
+    lookup_counted = {WORDS{1'b0}};
+    check_counted = {WORDS{1'b0}};
+    for (record = 0; record < RECORDS; record = record + 1) begin
+      lookup_match[record] = record_valid_reg[record] && (record_bank_reg[record] == lookup_check_bank_reg) &&
+          (record_index_reg[record*INDEX_W+:INDEX_W] == lookup_check_index_reg);
+      check_match[record] = record_valid_reg[record] && (record_bank_reg[record] == check_read_bank_reg) &&
+          (record_index_reg[record*INDEX_W+:INDEX_W] == check_index_reg);
+      written_match[record] = record_valid_reg[record] && written_valid_reg &&
+          (record_bank_reg[record] == written_bank_reg) &&
+          (record_index_reg[record*INDEX_W+:INDEX_W] == written_index_reg);
+      if (lookup_match[record]) begin
+        lookup_counted = lookup_counted | record_words_reg[record*WORDS+:WORDS];
+      end
+      if (check_match[record]) begin
+        check_counted = check_counted | record_words_reg[record*WORDS+:WORDS];
+      end
+    end
+  end
+
+  assign lookup_new_words = lookup_word_single_reg & ~lookup_counted;
+  assign check_new_words = check_word_single_reg & ~check_counted;
+  assign lookup_found = |lookup_match;
+  assign check_found = |check_match;
+
+  // Record the counted words, unless a write of the entry landed after the read
+  assign lookup_written = written_valid_reg && (written_bank_reg == lookup_check_bank_reg) &&
+      (written_index_reg == lookup_check_index_reg);
+  assign check_written = written_valid_reg && (written_bank_reg == check_read_bank_reg) &&
+      (written_index_reg == check_index_reg);
+  assign lookup_count = lookup_check_valid_reg && !lookup_check_double && (|lookup_new_words);
+  assign check_count = check_fault && !check_fresh;
+  assign lookup_record = lookup_count && !lookup_written;
+  assign check_record = check_count && !check_written;
+  assign lookup_record_new = lookup_record && !lookup_found;
+  assign check_record_new = check_record && !check_found;
+
+  // Drop the record when a repair finds nothing to write. The entry is then
+  // clean, or holds an uncorrectable word that keeps any read from counting
+  // its corrected words.
+  assign check_release = check_valid_reg && ((check_op_reg == OP_REPAIR) || (check_op_reg == OP_COPY_REPAIR)) &&
+      !push;
+
+  // Give a new lookup record the lowest free slot and a new check record the
+  // highest. The two never name the same entry, because both reads used the
+  // same cycle and so different banks.
+  always @(*) begin : b_record_alloc
+    integer record;
+    reg lookup_taken;
+    reg check_taken;
+
+    lookup_alloc = {RECORDS{1'b0}};
+    check_alloc = {RECORDS{1'b0}};
+    lookup_taken = 1'b0;
+    check_taken = 1'b0;
+    for (record = 0; record < RECORDS; record = record + 1) begin
+      if (!record_valid_reg[record] && !lookup_taken) begin
+        lookup_alloc[record] = 1'b1;
+        lookup_taken = 1'b1;
+      end
+      if (!record_valid_reg[RECORDS-1-record] && !check_taken) begin
+        check_alloc[RECORDS-1-record] = 1'b1;
+        check_taken = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_record_valid
+    integer record;
+
+    if (!rst_n) begin
+      record_valid_reg  <= {RECORDS{1'b0}};
+      written_valid_reg <= 1'b0;
+    end else begin
+      written_valid_reg <= write_valid;
+      for (record = 0; record < RECORDS; record = record + 1) begin
+        if (written_match[record] || (check_release && check_match[record])) begin
+          record_valid_reg[record] <= 1'b0;
+        end else if ((lookup_record_new && lookup_alloc[record]) || (check_record_new && check_alloc[record])) begin
+          record_valid_reg[record] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_record_fill
+    integer record;
+
+    written_bank_reg  <= write_bank;
+    written_index_reg <= write_index;
+    for (record = 0; record < RECORDS; record = record + 1) begin
+      if (lookup_record && lookup_match[record]) begin
+        record_words_reg[record*WORDS+:WORDS] <= record_words_reg[record*WORDS+:WORDS] | lookup_new_words;
+      end else if (lookup_record_new && lookup_alloc[record]) begin
+        record_bank_reg[record] <= lookup_check_bank_reg;
+        record_index_reg[record*INDEX_W+:INDEX_W] <= lookup_check_index_reg;
+        record_words_reg[record*WORDS+:WORDS] <= lookup_new_words;
+      end else if (check_record && check_match[record]) begin
+        record_words_reg[record*WORDS+:WORDS] <= record_words_reg[record*WORDS+:WORDS] | check_new_words;
+      end else if (check_record_new && check_alloc[record]) begin
+        record_bank_reg[record] <= check_read_bank_reg;
+        record_index_reg[record*INDEX_W+:INDEX_W] <= check_index_reg;
+        record_words_reg[record*WORDS+:WORDS] <= check_new_words;
+      end
+    end
+  end
 
   // Queue writes in issue order
   assign push_slot = queue_count_reg - {2'd0, drain_go};

@@ -44,7 +44,8 @@ bind ptr_ref_table ptr_ref_repair_checker #(
     .DEPTH(REPAIR_DEPTH),
     .LEVEL_W(REPAIR_LEVEL_W),
     .WORDS(WORDS),
-    .INDEX_W(INDEX_W)
+    .INDEX_W(INDEX_W),
+    .RECORDS(RECORDS)
 ) u_ptr_ref_repair_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -59,5 +60,15 @@ bind ptr_ref_table ptr_ref_repair_checker #(
     .lookup_check_index(lookup_check_index_reg),
     .lookup_word_single(lookup_word_single_reg),
     .lookup_word_double(lookup_word_double_reg),
-    .lookup_fault_push(lookup_fault_push)
+    .lookup_fault_push(lookup_fault_push),
+    .lookup_new_words(lookup_new_words),
+    .check_valid(check_valid_reg),
+    .check_counts(check_reads && (check_op_reg != OP_REPAIR) && (check_op_reg != OP_COPY_REPAIR)),
+    .check_word_single(check_word_single_reg),
+    .check_new_words(check_new_words),
+    .lookup_record_new(lookup_record_new),
+    .check_record_new(check_record_new),
+    .lookup_alloc(lookup_alloc),
+    .check_alloc(check_alloc),
+    .record_valid(record_valid_reg)
 );

@@ -26,11 +26,10 @@ from traffic import Client, Exchange, ExchangeOrder, RandomRequests
 
 SEEDS = (401, 402)
 MEETING_OFFSETS = range(-12, 14, 2)
-# Session entry reads of an order (c1) and of an ack (f2), and the cycles after a lookup read that
-# correct the entry in which another read still finds the flip
+HOST_READ_OFFSETS = range(-12, 13)
+# Session entry reads of an order (c1) and of an ack (f2)
 ORDER_SESSION_READ = 1
 ACK_SESSION_READ = 2
-REPAIR_WINDOW = 6
 THROTTLE_GAPS = (8, 10, 12, 14, 16, 24)
 ECC_SINGLE = msg.REG_COUNTERS + 4 * msg.COUNTER_NAMES.index("CNT_ECC_SINGLE")
 WATCHDOG_CYCLES = 240_000
@@ -277,13 +276,8 @@ class Host:
                 await tb.cycles(8)
             corrected = tb.cycle - start
             await tb.cycles(40)
-
-            # Count each lookup that reads the flip before the first repair lands
-            repeats = repeat_reads(reference_reads(tb, self.config, table), index, planted.cycle)
-            for cycle in repeats:
-                self.plan.count(cycle + 1, "CNT_ECC_SINGLE")
-            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d, %d lookups again",
-                        label, bit, corrected, await tb.read(ECC_SINGLE) - before, len(repeats))
+            tb.log.info("%s (bit %d) corrected %d cycles after the flip, CNT_ECC_SINGLE up by %d", label, bit,
+                        corrected, await tb.read(ECC_SINGLE) - before)
         self.done.append("single-bit errors")
 
     async def kills(self):
@@ -508,44 +502,6 @@ class Host:
         self.mass_cancel_cycles = []
 
 
-def reference_reads(tb, config, table):
-    """Lookup cycles and entries of a reference table, taken from the frames seen at the ports."""
-    reads = []
-    for frame in tb.epoch.orders:
-        message = msg.decode(frame.data)
-        session_read = message.session < tb.num_sessions
-        if table == "session" and session_read:
-            reads.append((frame.first + ORDER_SESSION_READ, message.session))
-        elif table == "instrument" and message.instrument < tb.num_instruments:
-            reads.append((frame.first + 3, message.instrument))
-        elif table == "account" and session_read:
-            entry = config.sessions.get(message.session)
-            reads.append((frame.first + 4, entry.account if entry is not None else 0))
-    if table == "session":
-        for frame in tb.epoch.feedback:
-            message = msg.decode(frame.data)
-            if message.session < tb.num_sessions:
-                reads.append((frame.first + ACK_SESSION_READ, message.session))
-    return sorted(reads)
-
-
-def repeat_reads(reads, index, flip):
-    """Lookups of an entry that read a flip again before the repair of the first lookup rewrites it."""
-    busy = {cycle for cycle, _ in reads}
-    mine = [cycle for cycle, entry in reads if entry == index and cycle > flip]
-    if not mine:
-        return []
-
-    # Find the repair read and write, each in the first cycle no lookup takes
-    def free(cycle):
-        while cycle in busy:
-            cycle += 1
-        return cycle
-
-    write = free(free(mine[0] + 3) + 3)
-    return [cycle for cycle in mine[1:] if cycle < write]
-
-
 def first_use(tb, since, used):
     for frame in tb.epoch.orders:
         if frame.first >= since and used(msg.decode(frame.data)):
@@ -668,8 +624,8 @@ async def lookups_meet_single_error(dut):
             order_task = cocotb.start_soon(client.send_at(client.new(order_session, 1, msg.BUY, 100, 5),
                                                           start + offset))
 
-            # Plant the flip two cycles ahead of the first read. The scrubber reads an entry of a bank once
-            # in 512 cycles at this size, and a scrub read between the flip and the write-back counts it too.
+            # Plant the flip two cycles ahead of the first read, so that the lookups rather than the scrubber
+            # find it
             first_read = start + min(offset + ORDER_SESSION_READ, ACK_SESSION_READ)
             await tb.wait_cycle(first_read - 3)
             planted = await plant(tb, backdoor, f"{table} entry {index}", *reference_ram(table, bank, index), column,
@@ -677,26 +633,69 @@ async def lookups_meet_single_error(dut):
             await ack_task
             await order_task
             await tb.cycles(150)
-
-            # Expect a second count when the other read comes before the write-back
+            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
             reached = tb.epoch.orders[-1].first - tb.epoch.feedback[-1].first
-            expected = 1
-            if table == "session" and abs((reached + ORDER_SESSION_READ) - ACK_SESSION_READ) <= REPAIR_WINDOW:
-                expected = 2
-            plan.count(planted.cycle + 1, "CNT_ECC_SINGLE", expected)
             added = await tb.read(ECC_SINGLE) - before
-            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d, expected %d", table, index,
-                        reached, added, expected)
-            results.append((table, reached, added, expected))
+            tb.log.info("%s entry %d: order c0 minus ack f0 %d, CNT_ECC_SINGLE up by %d", table, index, reached,
+                        added)
+            results.append((table, reached, added))
     await tb.drain()
     await tb.read_state(config)
 
     # Check every offset, then the whole run against the model
-    counted = [result for result in results if result[2] != result[3]]
+    counted = [result for result in results if result[2] != 1]
     try:
         finish(tb, plan)
     finally:
-        assert not counted, f"wrong CNT_ECC_SINGLE rise (table, c0 - f0, count, expected): {counted}"
+        assert not counted, f"single-bit errors not counted once (table, c0 - f0, count): {counted}"
+
+
+@cocotb.test()
+async def host_read_meets_lookup(dut):
+    config = standard_config(sessions=len(HOST_READ_OFFSETS), instruments=4,
+                             instrument=lambda: Instrument(low=10, high=1000))
+    tb = await bring_up(dut, config, seed=405)
+    backdoor = Backdoor(dut)
+    plan = FaultPlan()
+    client = Client(tb, tb.rng)
+    bank = await active_bank(tb)
+
+    # Plant a single-bit error in a session entry, then meet an order and a host read of the entry
+    results = []
+    for session, offset in enumerate(HOST_READ_OFFSETS):
+        await tb.set_window(session, 0)
+        before = await tb.read(ECC_SINGLE)
+        start = even(tb.cycle + 40)
+        command = start + offset
+        order_task = cocotb.start_soon(client.send_at(client.new(session, 1, msg.BUY, 100, 5), start))
+        await tb.wait_cycle(min(start, command) - 3)
+        planted = await plant(tb, backdoor, f"session entry {session}", *reference_ram("session", bank, session), 0,
+                              [tb.rng.randrange(32)])
+        await tb.wait_cycle(command - 1)
+        await tb.write(msg.REG_TBL_CMD, msg.table_command(msg.OP_READ, msg.TBL_SESSION, 1))
+        written = tb.cycle
+        await order_task
+        status = await tb.wait_idle()
+        if status != msg.STATUS_OK:
+            raise TestbenchError(f"host read of session entry {session} ended with status {status}")
+        await tb.cycles(150)
+        plan.count(planted.cycle + 1, "CNT_ECC_SINGLE")
+
+        # Report where the order fell against the TBL_CMD write
+        reached = tb.epoch.orders[-1].first - written
+        added = await tb.read(ECC_SINGLE) - before
+        tb.log.info("session entry %d: order c0 minus TBL_CMD write %d, CNT_ECC_SINGLE up by %d", session, reached,
+                    added)
+        results.append((session, reached, added))
+    await tb.drain()
+    await tb.read_state(config)
+
+    # Check every offset, then the whole run against the model
+    counted = [result for result in results if result[2] != 1]
+    try:
+        finish(tb, plan)
+    finally:
+        assert not counted, f"single-bit errors not counted once (session, c0 - TBL_CMD write, count): {counted}"
 
 
 @cocotb.test()

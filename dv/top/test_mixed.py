@@ -22,6 +22,7 @@ CASES = [
     ("mixed_tests", "mixed_stress_401", "min", None),
     ("mixed_tests", "mixed_stress_402", "min", None),
     ("mixed_tests", "lookups_meet_single_error", "min", None),
+    ("mixed_tests", "host_read_meets_lookup", "min", None),
     ("mixed_tests", "throttle_pair_single_error", "min", None),
 ]
 

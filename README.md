@@ -516,17 +516,3 @@ because those stripes meet other M6 stripes.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
-- The top-level tests predict the extra `CNT_ECC_SINGLE` counts of a
-  reference entry from the lookups of their own frames only. A scrub or
-  host read that falls between a lookup and its repair also counts the word
-  again, and such a meeting would fail the test. `ecc_single_under_traffic`
-  still expects one count for each planted error, although an ack of
-  session 0 whose session read is at most 6 cycles from an order's would
-  add one for its busy session entry.
-- `throttle_pair_single_error` fails and is marked as an expected failure.
-  A second order of a session whose `c0` is 8 to 12 cycles after the first
-  reads the throttle entry before the first order's write lands and takes
-  that write in place of the word it read. It still counts the corrected
-  word, so `CNT_ECC_SINGLE` rises by two. The slot raises its event from
-  the read in `c5`, whether or not it takes an earlier write there or in
-  `c6` to `c9`.
