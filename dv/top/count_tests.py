@@ -106,6 +106,9 @@ class Trial:
         self.label = label
         self.stimuli = []
         self.plant_cycle = None
+        # (cycle, code word) of a second flip in the same entry, between two reads
+        self.second = None
+        self.second_planted = None
         self.scrub_write = None
         self.expected = 1
         self.added = None
@@ -123,9 +126,11 @@ class Trial:
 
     def summary(self):
         reads = ", ".join(f"{name} {cycle}" for name, cycle in self.reads())
-        plant = self.planted.cycle if self.planted else None
+        # The monitor numbers a cycle at the edge that ends it, so a flip between edges is in the next cycle
+        plants = [f"{planted.cycle + 1}" for planted in (self.planted, self.second_planted) if planted]
         note = "" if self.rewritten else ", word not rewritten"
-        return (f"{self.case}: {self.label}; plant {plant}; reads {reads}; CNT_ECC_SINGLE up by {self.added}, "
+        return (f"{self.case}: {self.label}; plant {' and '.join(plants)}; reads {reads}; "
+                f"CNT_ECC_SINGLE up by {self.added}, "
                 f"expected {self.expected}{note}")
 
 
@@ -279,8 +284,17 @@ class CountBench:
         await tb.wait_cycle(trial.plant_cycle - 1)
         trial.planted = await plant(tb, self.backdoor, f"{table} entry", path, address, column,
                                     [tb.rng.randrange(CODE_BITS)])
-        corrupted = self.backdoor.peek(path, address, column)
+        corrupted = {column: self.backdoor.peek(path, address, column)}
         self.plan.count(trial.planted.cycle + 1, "CNT_ECC_SINGLE")
+
+        # Flip a second word of the entry after the first read
+        if trial.second is not None:
+            cycle, second = trial.second
+            await tb.wait_cycle(cycle - 1)
+            trial.second_planted = await plant(tb, self.backdoor, f"{table} entry", path, address, second,
+                                               [tb.rng.randrange(CODE_BITS)])
+            corrupted[second] = self.backdoor.peek(path, address, second)
+            self.plan.count(trial.second_planted.cycle + 1, "CNT_ECC_SINGLE")
         for task in tasks:
             await task
         if any(item.kind == "host" for item in stimuli):
@@ -298,7 +312,7 @@ class CountBench:
                 item.reached = next(orders).first
             elif item.kind == "feedback":
                 item.reached = next(feedback).first
-        trial.rewritten = self.backdoor.peek(path, address, column) != corrupted
+        trial.rewritten = all(self.backdoor.peek(path, address, word) != value for word, value in corrupted.items())
         trial.added = (await self.count() - before) & msg.MASK32
         self.trials.append(trial)
         tb.log.info("%s %s", "MISMATCH" if trial.failed() else "ok", trial.summary())
@@ -411,12 +425,28 @@ async def order_feedback_sweep(bench, table, request, frame):
         await bench.run(trial, table)
 
 
+async def two_word_sweep(bench, table, acks):
+    """An order and an ack that read a session entry, each finding a word flipped that the other did not count."""
+    for offset in (-4, -2, 2, 4):
+        start = even(bench.tb.cycle + 60)
+        trial = Trial(f"{table} two words", f"request c0 minus frame f0 {offset}, word 1 flipped after the first read")
+        order_read = start + offset + ORDER_READ[table]
+        frame_read = start + FEEDBACK_READ[table]
+        trial.stimuli = [Stimulus("frame", "feedback", start, acks(), FEEDBACK_READ[table]),
+                         Stimulus("request", "order", start + offset, bench.new, ORDER_READ[table])]
+        bench.plant_before(trial, order_read, frame_read)
+        trial.second = (min(order_read, frame_read) + 1, 1)
+        trial.expected = 2
+        await bench.run(trial, table)
+
+
 async def pair_test(dut, table, seed):
     bench = await bench_up(dut, seed)
     if table == "session":
-        waiting = deque(await bench.open_orders(len(PAIR_OFFSETS) + 4, ack=False))
+        waiting = deque(await bench.open_orders(len(PAIR_OFFSETS) + 8, ack=False))
         acks = lambda: lambda: bench.feedback(msg.ACK, waiting.popleft(), kind=msg.KIND_NEW)
         await order_feedback_sweep(bench, table, lambda: bench.new, acks)
+        await two_word_sweep(bench, table, acks)
         await feedback_pairs(bench, table, lambda: (acks(), acks()))
         await order_pairs(bench, table, gaps=(8, 10))
     elif table in ("instrument", "account"):

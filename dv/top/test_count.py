@@ -17,11 +17,9 @@ SIZES = {
     "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
 }
 
-REFERENCE_RECOUNT = "a reference word read again before its repair lands is counted again"
-
 # (module, cocotb test, build, expected-failure reason or None)
 CASES = [
-    ("count_tests", "session_pair_count", "min", REFERENCE_RECOUNT),
+    ("count_tests", "session_pair_count", "min", None),
     ("count_tests", "instrument_pair_count", "min", None),
     ("count_tests", "account_pair_count", "min", None),
     ("count_tests", "inbound_sequence_pair_count", "min", None),
@@ -31,9 +29,9 @@ CASES = [
     ("count_tests", "throttle_pair_count", "min", None),
     ("count_tests", "exposure_pair_count", "min", None),
     ("count_tests", "order_data_pair_count", "min", None),
-    ("count_tests", "session_scrub_count", "min", REFERENCE_RECOUNT),
-    ("count_tests", "instrument_scrub_count", "min", REFERENCE_RECOUNT),
-    ("count_tests", "account_scrub_count", "min", REFERENCE_RECOUNT),
+    ("count_tests", "session_scrub_count", "min", None),
+    ("count_tests", "instrument_scrub_count", "min", None),
+    ("count_tests", "account_scrub_count", "min", None),
     ("count_tests", "inbound_sequence_scrub_count", "min", None),
     ("count_tests", "feedback_sequence_scrub_count", "min", None),
     ("count_tests", "exchange_sequence_scrub_count", "min", None),
@@ -41,9 +39,9 @@ CASES = [
     ("count_tests", "throttle_scrub_count", "min", None),
     ("count_tests", "exposure_scrub_count", "min", None),
     ("count_tests", "order_data_scrub_count", "min", None),
-    ("count_tests", "session_host_count", "min", REFERENCE_RECOUNT),
-    ("count_tests", "instrument_host_count", "min", REFERENCE_RECOUNT),
-    ("count_tests", "account_host_count", "min", REFERENCE_RECOUNT),
+    ("count_tests", "session_host_count", "min", None),
+    ("count_tests", "instrument_host_count", "min", None),
+    ("count_tests", "account_host_count", "min", None),
     ("count_tests", "inbound_sequence_host_count", "min", None),
     ("count_tests", "feedback_sequence_host_count", "min", None),
     ("count_tests", "exchange_sequence_host_count", "min", None),
