@@ -360,7 +360,7 @@ class CountBench:
         await tb.drain()
         await tb.read_state(self.config)
         failed = [trial for trial in self.trials if trial.failed()]
-        tb.log.info("%d trials, %d counted other than once", len(self.trials), len(failed))
+        tb.log.info("%d trials, %d with a wrong count or a word left corrupted", len(self.trials), len(failed))
         for trial in failed:
             tb.log.info("short case: %s", trial.summary())
         try:
@@ -429,7 +429,8 @@ async def two_word_sweep(bench, table, acks):
     """An order and an ack that read a session entry, each finding a word flipped that the other did not count."""
     for offset in (-4, -2, 2, 4):
         start = even(bench.tb.cycle + 60)
-        trial = Trial(f"{table} two words", f"request c0 minus frame f0 {offset}, word 1 flipped after the first read")
+        trial = Trial(f"{table} two words",
+                      f"request c0 minus frame f0 {offset}, word 1 flipped after the first read")
         order_read = start + offset + ORDER_READ[table]
         frame_read = start + FEEDBACK_READ[table]
         trial.stimuli = [Stimulus("frame", "feedback", start, acks(), FEEDBACK_READ[table]),
