@@ -503,7 +503,15 @@ table of tests says.
    * - ``lookup_meets_repair``
      - ``ptr_ref_repair_checker``
      - A lookup corrects a word of an entry whose repair from an earlier
-       lookup still waits, and counts it again
+       lookup still waits
+   * - ``lookup_repeat_read``, ``check_repeat_read``
+     - ``ptr_ref_repair_checker``
+     - A lookup, or a scrub, host or copy read, corrects only words that an
+       earlier read counted and whose entry has not been written since
+   * - ``records_three_held``
+     - ``ptr_ref_repair_checker``
+     - A reference table holds records of three or more counted entries at
+       once
    * - ``generated_cancel_alternates``
      - ``ptr_io_checker``
      - An inbound frame takes the slot after a generated cancel while more
@@ -1510,24 +1518,92 @@ puts back is planted again, because the flip then never reaches a reader.
      - Covers
    * - ``mixed_stress_401[min]``, ``mixed_stress_402[min]``
      - The run above with seeds 401 and 402, each about 60,000 cycles and
-       under 40 seconds. A planted session, instrument or account error adds
-       one more count for every lookup of its entry that the repair window
-       places before the write-back, worked out from the frames' first beats
+       under 40 seconds. Each planted single-bit error must add exactly one
+       to ``CNT_ECC_SINGLE``, however many lookups read it before its
+       write-back
    * - ``lookups_meet_single_error[min]``
      - A single-bit error in a session entry, then an ack and a new order
        of that session whose first beats are from 12 cycles before to 12
        after each other. The same with an account entry, the ack and the
        order on its two sessions. Each flip is planted 2 cycles before the
-       first read. A session error must add two to ``CNT_ECC_SINGLE`` when
-       the two session reads (order ``c1``, ack ``f2``) are at most 6 cycles
-       apart and one otherwise, and an account error, which only the order
-       reads, must add one
+       first read, and each error must add exactly one to ``CNT_ECC_SINGLE``,
+       also when both session reads (order ``c1``, ack ``f2``) come before
+       the repair's write
+   * - ``host_read_meets_lookup[min]``
+     - A single-bit error in a session entry, then a new order of that
+       session and a host ``TBL_CMD`` read of the entry, the ``TBL_CMD``
+       write from 12 cycles before to 12 after the order's first beat. Each
+       error must add exactly one to ``CNT_ECC_SINGLE``, also when the host
+       read falls between the lookup and its repair or the lookup between
+       the host read and its write-back
    * - ``throttle_pair_single_error[min]``
      - A single-bit error in a throttle entry, then two orders of its session
        8, 10, 12, 14, 16 and 24 cycles apart. Each error must add one to
        ``CNT_ECC_SINGLE``, because a second order that reads the entry before
-       the first order's write lands takes that write instead. Marked as an
-       expected failure (see Known issues in the README)
+       the first order's write lands takes that write instead
+
+Corrected-word counts
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_count.py`` checks on the minimum build that a word with a
+single-bit error adds exactly one to ``CNT_ECC_SINGLE`` however many reads
+meet it before it is rewritten. It covers every table that writes a
+corrected word back: the session, instrument and account entries of the
+active bank, the inbound, feedback, exchange and client sequence entries and
+the throttle entry of session 0, the exposure entry of account 0 and the
+data slot of an open order. Each trial flips one random bit of one code word
+2 cycles before the first read that the stimulus aims at, waits until every
+frame has its outcome, and reads the counter at least 120 cycles after the
+last one. The trial fails when the counter did not rise by one for each
+flipped word or a flipped word was never rewritten. The test logs every
+trial with the cycle of each flip and each read, the read cycles taken from
+the specification (``c1``, ``c2``, ``c3``, ``c4``, ``c12`` and ``c17`` of a
+request, ``f2`` for a session lookup, ``f8`` for a feedback sequence read or
+an increase and ``f10`` for a match), and the whole run is then replayed
+through the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``<table>_pair_count[min]``
+     - Two messages that read the entry. For the session entry an order and
+       an ack of session 0 whose first beats are from 12 cycles before to 12
+       after each other, two acks and two orders 8 and 10 cycles apart. With
+       the order and the ack 2 and 4 cycles apart either way, a second word
+       of the entry is flipped in the cycle after the first read, so that
+       each read finds a word the other did not count, and the entry must
+       add two. For the exposure entry an order of session 0 against a
+       one-lot fill of an open order of the session (an increase and a
+       release) at the same offsets, two orders and two fills. For the order
+       data slot a cancel of an order against a fill of it at the same
+       offsets, and two fills. For the other tables two requests 8 to 16
+       cycles apart (also a new order and a cancel for the throttle, and
+       price-collar rejects for the client sequence table), or two fills 8
+       and 10 cycles apart
+   * - ``<table>_scrub_count[min]``
+     - A message read against a scrub read. The test first plants the error
+       alone twice to time the scrubber's visits of the entry (every 512
+       cycles for session and account entries, 8,192 for instrument entries
+       and order slots, 256 for the inbound and feedback sequence entries,
+       192 for the outbound ones, 4,096 for throttle entries and 1,024 for
+       exposure entries), and each of those visits must add one. Before
+       every trial it times one more visit, then sends the message so that
+       its read falls in nine 2-cycle steps from about 15 cycles before the
+       predicted write-back of the next visit to 2 after it. The message
+       can delay the scrubber by a few cycles, so the logged offsets are
+       those of the prediction
+   * - ``<table>_host_count[min]``
+     - A message read against a host read of the entry. The ``TBL_CMD`` read
+       is written from 10 cycles before to 12 cycles after the message read,
+       cycle by cycle. For the session, exposure and order data tables the
+       sweep is repeated with a feedback frame whose read falls next to the
+       request's (an ack, a one-lot fill of an open order of the session, a
+       fill of the cancelled order), so that three reads meet
+
+The replay accepts a host read that meets traffic without predicting its
+data, which these tests never read back.
 
 Not yet covered
 ---------------
@@ -1573,10 +1649,9 @@ Tests that fail against the current RTL stay in the suite as expected
 failures, each with a one-line reason in its pytest entry, and are listed
 under Known issues in the README. No test in ``dv/top/test_top.py`` fails.
 
-In ``dv/top/test_mixed.py``, ``lookups_meet_single_error`` and
-``mixed_stress_402`` are expected failures, because a session entry with a
-single-bit error can be counted twice in ``CNT_ECC_SINGLE`` (see
-Mixed-feature stress).
+No test of ``dv/top/test_mixed.py`` fails.
+
+No test of ``dv/top/test_count.py`` fails.
 
 No test of ``dv/top/test_meeting.py`` fails. Two of its tests found
 one-cycle faults that were settled in the design. A ``TBL_CMD``,
