@@ -125,10 +125,10 @@ Other targets run outside CI:
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4 (`make cells`); `ptr_ref` 36,919 and 46, `ptr_fb` 25,914 and 2, `ptr_chk` 18,994 and 4, `ptr_egress` 15,500 and 6, `ptr_ingress` 5,891 and 2 on earlier revisions whose RTL of these units is unchanged (the synthesis step of `make pnr`) | `make cells`, `make pnr` |
 | Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps on revision 6505aa4 | `make cells` |
-| Cells after synthesis of `ptr_top`, full size, units kept | — | 367,081 cells and 372 macros: `ptr_ord` 111,545, `ptr_ctl` 71,488, `ptr_exp` 67,578, `ptr_ref` 46,881, `ptr_fb` 27,322, `ptr_chk` 19,205, `ptr_egress` 16,898, `ptr_ingress` 6,164 | `make synth` |
-| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +274.2 ps after pre-placement fan-out buffering, −3,275.4 ps before; no placement or wires | `make synth` |
-| Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 275,565 cells and 196 macros: `ptr_ord` 77,808, `ptr_exp` 66,513, `ptr_ref` 37,046, `ptr_ctl` 27,946, `ptr_fb` 26,127, `ptr_chk` 18,627, `ptr_egress` 15,496, `ptr_ingress` 6,002 | `make gls` (its synthesis step) |
-| Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +160.7 ps after pre-placement fan-out buffering, −455.2 ps before; no placement or wires | `make gls` (its synthesis step) |
+| Cells after synthesis of `ptr_top`, full size, units kept | — | 335,208 cells and 380 macros: `ptr_ord` 95,844, `ptr_ctl` 77,455, `ptr_ref` 52,986, `ptr_exp` 39,718, `ptr_fb` 27,259, `ptr_chk` 19,010, `ptr_egress` 16,821, `ptr_ingress` 6,115, on revision 7f41e4f | `make synth` |
+| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revision 7f41e4f | `make synth` |
+| Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 222,776 cells and 199 macros: `ptr_ord` 47,468, `ptr_ref` 42,065, `ptr_exp` 38,350, `ptr_ctl` 28,318, `ptr_fb` 26,211, `ptr_chk` 18,979, `ptr_egress` 15,381, `ptr_ingress` 6,004, on revision 7f41e4f | `make gls` (its synthesis step) |
+| Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 7f41e4f | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
 | Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision 00d91bd it passed in 73 minutes on eight cores that it shared with two layouts at a lower priority, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
@@ -173,6 +173,9 @@ as failed.
 | `ptr_chk` | 4 | Revision deda52d, hold margin 10 ps, guard bands in the repair after global routing, project power grid | 24,626 (4), 3,261.2 µm² | Whole flow | WC +61.3 / 0, BC +162.7 / 0 | WC +45.9 / 0, BC +4.6 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
 | `ptr_ctl` | 3 | Revision 2bb477b, before `busy_shown_reg`, pins on M4 to M7 four tracks apart, output minimum delays 10 ps tighter than the budgets in every step and in the final timing | 33,975 (0), 4,115.5 µm² | Whole flow | WC +68.6 / 0, BC +228.2 / 0 | WC +35.1 / 0, BC −1.6 / −3.0 at three bits of the output `now` | 0 DRC (13,521, 3,258, 2,801, 164 and 13 violations after the first five passes), 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ctl` |
 | `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | 21,361 (6), 3,433.7 µm² | Whole flow | WC +103.3 / 0, BC +236.1 / 0 | WC +39.3 / 0, BC +3.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_egress` | 5 | Revision bd669e7, as run 4 with every chip output held 50 ps after the clock edge | 21,773 (6), 3,463.7 µm² | Whole flow | WC +102.6 / 0, BC +235.9 / 0 | WC +38.8 / 0, BC +4.4 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_egress` |
+| `ptr_chk` | 5 | Revision a12cb6e, as `ptr_egress` run 5 | 24,793 (4), 3,280.4 µm² | Whole flow | WC +54.8 / 0, BC +160.7 / 0 | WC +44.0 / 0, BC +6.5 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
+| `ptr_ingress` | 5 | Revision 7f41e4f, as `ptr_egress` run 5 | 8,707 (2), 1,195.7 µm² | Whole flow | WC +58.0 / 0, BC +207.4 / 0 | WC +39.9 / 0, BC +7.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ingress` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -183,21 +186,23 @@ on the split budget (input delay 1,380 ps rather than 600 ps), which is
 stricter for these units.
 
 Only a run that the flow finished or failed on its own counts as an attempt
-at a clean layout. By that rule the third and fourth runs of `ptr_chk` are
-its two attempts, and the fourth is clean. Its RTL is that of this
-revision. The second run of `ptr_fb` is its first attempt. The third run of
-`ptr_egress` is its first attempt, and it failed because the guard bands
-below were then applied in every hold repair, not only after global
-routing. The third run of `ptr_ctl` is its first attempt. It finished with its BC
-hold 1.6 ps short at three output bits, but that run still timed every
-output against a minimum delay 10 ps tighter than its budget. Timed again
-on its final database with the budgets (a script run on that database,
-outside `syn/pnr_report.py`), its BC hold is +2.1 ps at a flop of the
-error log and every other figure is unchanged. The RTL of `ptr_ctl` has
-changed since (one flop), so this run does not stand for this revision. The
-fourth run of `ptr_egress` is its second attempt, and it is clean. Its hold
-repair in clock tree synthesis added 3,939 buffers, more than the old 20%
-limit allowed. Its RTL is that of this revision.
+at a clean layout. The fifth runs of `ptr_ingress`, `ptr_chk` and
+`ptr_egress` were made with the RTL of those units as it stands in this
+revision and with this revision's constraints, in which every chip output
+must hold 50 ps after the clock edge (`chip_output_min` of −50 ps in
+`syn/constraint.sdc`), and all three are clean. The earlier runs of these
+units, the clean fourth runs among them, are records of older RTL or of the
+older output budget, which let a chip output change at the clock edge. The
+third run of `ptr_egress` failed because the guard bands below were then
+applied in every hold repair, not only after global routing. The second
+run of `ptr_fb` was its first attempt. The third run of `ptr_ctl` was its
+first attempt. It finished with its BC hold 1.6 ps short at three output
+bits, but that run still timed every output against a minimum delay 10 ps
+tighter than its budget. Timed again on its final database with the budgets
+(a script run on that database, outside `syn/pnr_report.py`), its BC hold
+is +2.1 ps at a flop of the error log and every other figure is unchanged.
+Neither run stands for this revision, because the RTL of both units has
+changed since and their chip outputs were then held only to the clock edge.
 
 Hold at BC after routing was traced on the routed `ptr_fb` (run 2). Its
 failing endpoints are the write-data, address and enable pins of the two
@@ -232,10 +237,7 @@ cells for `ptr_top` at the minimum sizes before these changes, with
 way and `ptr_ord` one write enable per key word, which took the flow's
 synthesis step of each unit alone from 66,162 to 57,437 cells and from
 74,899 to 59,980 cells. The `make gls` and `make synth` figures in the
-table above were measured before these two changes, the lookup repair
-queue of `ptr_ref_table`, the registered `now` in the throttle and the age
-queue, and the instrument number in the position error log, and have not
-been measured again.
+table above were measured on revision 7f41e4f, after all of these changes.
 
 ### Cells per submodule
 
@@ -326,25 +328,24 @@ because those stripes meet other M6 stripes.
 
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC, the power
-  grid connected) is met by `ptr_chk` and `ptr_egress` on this revision
-  (their fourth runs) and by `ptr_ingress` (its fourth run, on an older
-  revision). `ptr_fb` misses
-  hold at BC by 20.5 ps in its one attempt. The cause is traced above, and
-  the guard bands that answer it have not been tried on `ptr_fb` yet.
-  `ptr_ctl` routed with 0 DRC violations in its
-  first attempt (revision 2bb477b, before one flop was added) and missed BC
-  hold by 1.6 ps at outputs timed 10 ps tighter than their budgets. Its
-  detailed routing took 2 h 27 min and 13.6 GB, because with its pins spread
-  over M4 to M7 the first pass still left 13,521 violations, most of them
-  M2 end-of-line keep-out spread over the core rather than at the pin
-  edges, against 3,187 for `ptr_chk`. Against `ptr_chk` its placement carries 27.6 signal pins
-  per µm² of cell area instead of 21.9, mostly wide AND-OR select cells of
-  the error-log and response reads, packed at a density of 0.5 into about
-  two thirds of the core. `syn/config.mk` now places `ptr_ctl` at a density
-  of 0.4, which has not been through a layout yet. `ptr_ref`, `ptr_exp` and `ptr_ord` have
-  not been laid out on this revision. Detailed routing of a 20,000 to
-  30,000-cell unit takes one and a half to three hours and 7 to 14 GB
-  here, so no more than two route at once.
+  grid connected) is met on this revision by `ptr_ingress`, `ptr_chk` and
+  `ptr_egress` (their fifth runs). FB_STATUS_LINE
+  `ptr_ctl`, `ptr_ref`, `ptr_exp` and `ptr_ord` have not been laid out on
+  this revision. Each of them is expected to need 12 GB or more to route,
+  so none could run beside the `ptr_fb` run within the 20 GB that two
+  layouts may take here. `ptr_ctl` routed with 0 DRC violations in its
+  first attempt (revision 2bb477b) and missed BC hold by 1.6 ps at outputs
+  timed 10 ps tighter than their budgets. Its detailed routing took 2 h
+  27 min and 13.6 GB, because with its pins spread over M4 to M7 the first
+  pass still left 13,521 violations, most of them M2 end-of-line keep-out
+  spread over the core rather than at the pin edges, against 3,187 for
+  `ptr_chk`. Against `ptr_chk` its placement carries 27.6 signal pins per
+  µm² of cell area instead of 21.9, mostly wide AND-OR select cells of the
+  error-log and response reads, packed at a density of 0.5 into about two
+  thirds of the core. `syn/config.mk` now places `ptr_ctl` at a density of
+  0.4, which has not been through a layout yet. Detailed routing of a
+  20,000 to 30,000-cell unit takes one to three hours and 7 to 14 GB here,
+  so no more than two route at once.
 - Power grid: the second run of `ptr_egress` failed the flow's final
   power-grid check (PSM-0069) with the platform's grid, which left the VDD
   pins of two sequence-table macros (`fakeram7_64x21`) unconnected. The
@@ -433,9 +434,8 @@ because those stripes meet other M6 stripes.
   syndrome by its weight and a FIFO head read through an AND-OR select. It
   was not merged, because both modules are in every unit and would change
   the RTL of units already laid out. `ptr_exp` meets the
-  aim with 37,545 cells. Neither unit has been laid out. The `make gls` and
-  `make synth` figures above were taken before these changes, and no size
-  below the minimum has been tried.
+  aim with 37,545 cells. Neither unit has been laid out, and no size below
+  the minimum has been tried.
 - `ptr_ctl` keeps its 16-entry error log in flops, which takes 19,481 of
   its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`, revision 6505aa4).
 - Earlier layout attempts found four failing paths, and each is now fixed
@@ -510,9 +510,8 @@ because those stripes meet other M6 stripes.
 - The age queue keeps each request's data slot in a second RAM column, so
   the queue of `ptr_ord` now takes twice the macros it did. The slot column
   is checked when a request reaches the head but not scrubbed, because each
-  word lives no longer than its request. The `make gls` and `make synth`
-  cell counts above predate this change, and the `make cells` counts
-  include it.
+  word lives no longer than its request. The `make cells`, `make gls` and
+  `make synth` cell counts include it.
 - A walker pass takes up to 8 × `NUM_ORDERS` cycles when requests expire at
   the full request rate, because expiry marks take read cycles ahead of the
   walker. Mass-cancel completion and the order-table scrub slow down with it.
