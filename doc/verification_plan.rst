@@ -1424,7 +1424,11 @@ cell models (``*RVT*.v`` and ``empty.v`` from
 model of ``dv/macros``. It runs outside CI. The netlist and the logs stay in
 ``build/gls``.
 
-Icarus starts every flop of the netlist at X. The tests are listed below.
+The reset checks start every flop of the netlist at X. The smoke test
+reads ``dv/gls/DFFHQx4_ASAP7_75t_R.v`` in place of the platform's model of
+that cell, the only flop in the netlist, so that every flop starts at a
+random bit (``+flop_random``), and it starts the clock low. The tests are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1450,26 +1454,22 @@ Icarus starts every flop of the netlist at X. The tests are listed below.
 ``test_reset[x]`` passes with the macros at X because the init sweep writes
 every SRAM word before the first lookup.
 
-Icarus runs the netlist (about 385,000 cells) at about six cycles per
-second. On a shared eight-core machine the synthesis took about 50 minutes,
-each reset check (4,360 cycles) about 14 minutes and the smoke test (5,480
-cycles) about 15 minutes. ``make gls`` runs the three tests in parallel and
-stops them after four hours.
+The netlist of revision 7f41e4f has 222,776 cells. The three tests, run
+one after another beside other work on an eight-core machine, took 19
+minutes, and ``make gls`` runs them in parallel and stops them after four
+hours. All three pass on that netlist.
 
-Both reset checks and the smoke test pass on the netlist of revision 803baec.
-The smoke test's 272 APB transfers match those of the RTL run in Icarus,
-value for value. During the read-back, ``ptr_chk`` drives X on its host
-status, which is first loaded by a throttle command, and ``ptr_ord`` drives
-X on its host read data, which is first loaded by an order table read.
-Neither unit owns the tables read at that time, and the response select of
-``ptr_ctl`` keeps both out of ``TBL_STATUS`` and ``TBL_DATA`` in the
-netlist as in the RTL.
-
-An earlier netlist, of the RTL just after the sequence tables were given
-one shared engine, failed the smoke test with X on ``s_apb_prdata`` in
-cycle 5,554. In the RTL of that revision this is the ``TBL_STATUS`` read
-that ends the position table read. That netlist was not kept and the X was
-not traced.
+Started from X, the smoke test fails on the same netlist at the
+``TBL_STATUS`` read that ends a position table read (cycle 5,392), with X
+in its ECC bit. The X comes from data flops of ``ptr_exp`` that are never
+written before then (its host data and the tracker sum). An order's
+position op does not select them, but the netlist merges them into the
+new net position through logic of the form ``a | ~a``, which the cell
+models evaluate to X, and the position way is written and read back with
+that X. A rising edge at time zero, while ``rst_n`` is still X, also loads
+X into flops with an enable, which is why the clock starts low. The real
+flop powers up with an arbitrary bit, as the RTL tests model. An earlier
+netlist failed at the same read in cycle 5,554, and that X was not traced.
 
 Mixed-feature stress
 --------------------

@@ -31,9 +31,12 @@ def cell_models():
     return models
 
 
-def gate_sources():
+def gate_sources(random_flops=False):
     assert NETLIST.is_file() and NETLIST.stat().st_size > 0, f"no netlist at {NETLIST}, run make gls"
-    return [NETLIST] + cell_models() + read_filelist(DV / "macros.f")
+    models = cell_models()
+    if random_flops:
+        models = [m for m in models if "_SEQ_" not in m.name] + [HERE / "DFFHQx4_ASAP7_75t_R.v"]
+    return [NETLIST] + models + read_filelist(DV / "macros.f")
 
 
 def run_logged(command, log_path, timeout):
@@ -88,7 +91,7 @@ def test_netlist(module, testcase):
     start = time.monotonic()
     runner = get_runner("icarus")
     runner.build(
-        sources=[str(s) for s in gate_sources()],
+        sources=[str(s) for s in gate_sources(random_flops=True)],
         hdl_toplevel="ptr_top",
         build_dir=str(build_dir),
         timescale=("1ns", "1ps"),
@@ -108,7 +111,8 @@ def test_netlist(module, testcase):
         test_dir=str(build_dir),
         testcase=testcase,
         seed=1,
-        plusargs=["+ram_random"] + [f"+{name}={value}" for name, value in SIZES.items()],
+        plusargs=["+ram_random", "+flop_random"] + [f"+{name}={value}" for name, value in SIZES.items()],
+        extra_env={"PTR_CLOCK_START_LOW": "1"},
     )
     done = time.monotonic()
     print(f"gls {testcase}: compile {compiled - start:.0f} s, run {done - compiled:.0f} s", flush=True)

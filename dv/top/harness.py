@@ -1,6 +1,7 @@
 """Top-level testbench of the risk gate."""
 
 import logging
+import os
 import random
 from dataclasses import dataclass, field
 
@@ -161,7 +162,10 @@ class Harness:
 
     async def start(self, watchdog_cycles, reset_cycles=8):
         self.dut.rst_n.value = 0
-        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        # Start a netlist's clock low, so that no rising edge at time zero loads
+        # the X of rst_n into the enable flops
+        start_high = not os.environ.get("PTR_CLOCK_START_LOW")
+        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=start_high)
         cocotb.start_soon(self.monitor())
         self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
         self.log.info(

@@ -129,8 +129,8 @@ Other targets run outside CI:
 | Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revision 7f41e4f | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 222,776 cells and 199 macros: `ptr_ord` 47,468, `ptr_ref` 42,065, `ptr_exp` 38,350, `ptr_ctl` 28,318, `ptr_fb` 26,211, `ptr_chk` 18,979, `ptr_egress` 15,381, `ptr_ingress` 6,004, on revision 7f41e4f | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 7f41e4f | `make gls` (its synthesis step) |
-| Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random | `make gls` |
-| Gate-level smoke test, minimum sizes | Passes against the model | Passes | `make gls` |
+| Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 7f41e4f | `make gls` |
+| Gate-level smoke test, minimum sizes | Passes against the model | Passes on the netlist of revision 7f41e4f with every flop started at a random bit; started from X it fails by X pessimism (see Known issues) | `make gls` |
 | Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision 00d91bd it passed in 73 minutes on eight cores that it shared with two layouts at a lower priority, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
@@ -446,11 +446,14 @@ because those stripes meet other M6 stripes.
   `ptr_ord` got the same treatment before any layout of that unit, because
   it subtracted and compared `now` in the cycle the port arrives. The later
   attempts of each unit include these fixes.
-- An older netlist, of the RTL just after the sequence tables were given
-  one shared engine, failed the `smoke` test with X bits on `s_apb_prdata`
-  in cycle 5,554. That netlist was not kept and the X was not traced. The
-  netlist of the revision before the unit reductions and the netlist of
-  revision 247ef78 both pass.
+- Started from X, the gate-level `smoke` test fails at cycle 5,392 with X
+  in the ECC bit of `TBL_STATUS`. The X comes from data flops of `ptr_exp`
+  that are never written before then and that the RTL never selects for an
+  order's position op, but that the netlist merges into the new net
+  position through logic the cell models evaluate to X. The test therefore
+  starts every flop at a random bit and the clock low, while the reset
+  checks still start from X (Gate-level simulation in the verification
+  plan).
 - The write mask polarity of `fakeregfile_64x64` is not given by its LEF or
   Liberty. `ptr_regfile` ties the mask high on the assumption that a set
   bit is written, as the simulation model does.
