@@ -1454,7 +1454,7 @@ listed below.
 ``test_reset[x]`` passes with the macros at X because the init sweep writes
 every SRAM word before the first lookup.
 
-The netlist of revision 7f41e4f has 222,776 cells. The three tests, run
+The netlist of revision 17a3559 has 222,776 cells. The three tests, run
 one after another beside other work on an eight-core machine, took 19
 minutes, and ``make gls`` runs them in parallel and stops them after four
 hours. All three pass on that netlist.

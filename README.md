@@ -123,14 +123,14 @@ Other targets run outside CI:
 | Cover points of the verification plan | Every one hit | 55 of 55 on revision d1408f6, with 191 tests passing and none expected to fail | `make coverage` |
 | Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
-| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4, before the change of `ptr_ctl` on this revision (`make cells`); `ptr_fb` 26,215 and 2 and `ptr_ingress` 5,988 and 2 on revision 7f41e4f, `ptr_chk` 18,973 and 4 on revision a12cb6e, `ptr_egress` 15,520 and 6 on revision bd669e7, all with this revision's RTL of the unit (the synthesis step of `make pnr`); `ptr_ref` 36,919 and 46 on an earlier revision, before its count records | `make cells`, `make pnr` |
+| Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4, before the change of `ptr_ctl` on this revision (`make cells`); `ptr_fb` 26,215 and 2 and `ptr_ingress` 5,988 and 2 on revision 7f17991, `ptr_chk` 18,973 and 4 on revision a12cb6e, `ptr_egress` 15,520 and 6 on revision bd669e7, all with this revision's RTL of the unit (the synthesis step of `make pnr`); `ptr_ref` 36,919 and 46 on an earlier revision, before its count records | `make cells`, `make pnr` |
 | Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps on revision 6505aa4 | `make cells` |
-| Cells after synthesis of `ptr_top`, full size, units kept | — | 335,208 cells and 380 macros: `ptr_ord` 95,844, `ptr_ctl` 77,455, `ptr_ref` 52,986, `ptr_exp` 39,718, `ptr_fb` 27,259, `ptr_chk` 19,010, `ptr_egress` 16,821, `ptr_ingress` 6,115, on revision 7f41e4f | `make synth` |
-| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revision 7f41e4f | `make synth` |
-| Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 222,776 cells and 199 macros: `ptr_ord` 47,468, `ptr_ref` 42,065, `ptr_exp` 38,350, `ptr_ctl` 28,318, `ptr_fb` 26,211, `ptr_chk` 18,979, `ptr_egress` 15,381, `ptr_ingress` 6,004, on revision 7f41e4f | `make gls` (its synthesis step) |
-| Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 7f41e4f | `make gls` (its synthesis step) |
-| Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 7f41e4f | `make gls` |
-| Gate-level smoke test, minimum sizes | Passes against the model | Passes on the netlist of revision 7f41e4f with every flop started at a random bit; started from X it fails by X pessimism (see Known issues) | `make gls` |
+| Cells after synthesis of `ptr_top`, full size, units kept | — | 335,208 cells and 380 macros: `ptr_ord` 95,844, `ptr_ctl` 77,455, `ptr_ref` 52,986, `ptr_exp` 39,718, `ptr_fb` 27,259, `ptr_chk` 19,010, `ptr_egress` 16,821, `ptr_ingress` 6,115, on revision 17a3559 | `make synth` |
+| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revision 17a3559 | `make synth` |
+| Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 222,776 cells and 199 macros: `ptr_ord` 47,468, `ptr_ref` 42,065, `ptr_exp` 38,350, `ptr_ctl` 28,318, `ptr_fb` 26,211, `ptr_chk` 18,979, `ptr_egress` 15,381, `ptr_ingress` 6,004, on revision 17a3559 | `make gls` (its synthesis step) |
+| Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 17a3559 | `make gls` (its synthesis step) |
+| Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 17a3559 | `make gls` |
+| Gate-level smoke test, minimum sizes | Passes against the model | Passes on the netlist of revision 17a3559 with every flop started at a random bit; started from X it fails by X pessimism (see Known issues) | `make gls` |
 | Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision d1408f6 it passed in 36 min 45 s, 108 minutes of CPU time, on eight cores that it shared at a lower priority with a layout and a gate-level run, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
 
@@ -175,7 +175,8 @@ as failed.
 | `ptr_egress` | 4 | Revision 00d91bd, as `ptr_chk` run 4, buffer limit 40%, register-file write clocks guarded | 21,361 (6), 3,433.7 µm² | Whole flow | WC +103.3 / 0, BC +236.1 / 0 | WC +39.3 / 0, BC +3.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_egress` | 5 | Revision bd669e7, as run 4 with every chip output held 50 ps after the clock edge | 21,773 (6), 3,463.7 µm² | Whole flow | WC +102.6 / 0, BC +235.9 / 0 | WC +38.8 / 0, BC +4.4 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_egress` |
 | `ptr_chk` | 5 | Revision a12cb6e, as `ptr_egress` run 5 | 24,793 (4), 3,280.4 µm² | Whole flow | WC +54.8 / 0, BC +160.7 / 0 | WC +44.0 / 0, BC +6.5 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
-| `ptr_ingress` | 5 | Revision 7f41e4f, as `ptr_egress` run 5 | 8,707 (2), 1,195.7 µm² | Whole flow | WC +58.0 / 0, BC +207.4 / 0 | WC +39.9 / 0, BC +7.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_ingress` | 5 | Revision 7f17991, as `ptr_egress` run 5 | 8,707 (2), 1,195.7 µm² | Whole flow | WC +58.0 / 0, BC +207.4 / 0 | WC +39.9 / 0, BC +7.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ingress` |
+| `ptr_fb` | 3 | Revision 7f17991, as `ptr_egress` run 5 | 32,216 (2), 4,249.4 µm² | Whole flow | WC +18.1 / 0, BC +226.6 / 0 | WC +42.2 / 0, BC +5.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -190,7 +191,8 @@ at a clean layout. The fifth runs of `ptr_ingress`, `ptr_chk` and
 `ptr_egress` were made with the RTL of those units as it stands in this
 revision and with this revision's constraints, in which every chip output
 must hold 50 ps after the clock edge (`chip_output_min` of −50 ps in
-`syn/constraint.sdc`), and all three are clean. The earlier runs of these
+`syn/constraint.sdc`), and all three are clean. So is the third run of
+`ptr_fb`, its second attempt, made the same way. The earlier runs of these
 units, the clean fourth runs among them, are records of older RTL or of the
 older output budget, which let a chip output change at the clock edge. The
 third run of `ptr_egress` failed because the guard bands below were then
@@ -237,7 +239,7 @@ cells for `ptr_top` at the minimum sizes before these changes, with
 way and `ptr_ord` one write enable per key word, which took the flow's
 synthesis step of each unit alone from 66,162 to 57,437 cells and from
 74,899 to 59,980 cells. The `make gls` and `make synth` figures in the
-table above were measured on revision 7f41e4f, after all of these changes.
+table above were measured on revision 17a3559, after all of these changes.
 
 ### Cells per submodule
 
@@ -329,7 +331,7 @@ because those stripes meet other M6 stripes.
 - Layout: the release check of `make pnr` (every net routed, no router
   DRC violation, no negative setup or hold slack at WC and BC, the power
   grid connected) is met on this revision by `ptr_ingress`, `ptr_chk` and
-  `ptr_egress` (their fifth runs). FB_STATUS_LINE
+  `ptr_egress` (their fifth runs) and `ptr_fb` (its third run).
   `ptr_ctl`, `ptr_ref`, `ptr_exp` and `ptr_ord` have not been laid out on
   this revision. Each of them is expected to need 12 GB or more to route,
   so none could run beside the `ptr_fb` run within the 20 GB that two
