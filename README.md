@@ -333,7 +333,9 @@ because those stripes meet other M6 stripes.
   grid connected) is met on this revision by `ptr_ingress`, `ptr_chk` and
   `ptr_egress` (their fifth runs) and `ptr_fb` (its third run).
   `ptr_ctl`, `ptr_ref`, `ptr_exp` and `ptr_ord` have not been laid out on
-  this revision. Each of them is expected to need 12 GB or more to route,
+  this revision. The APB and `irq` outputs of `ptr_ctl` have therefore not
+  been timed against the 50 ps output hold of the chip outputs, which the
+  other chip outputs meet in the runs above. Each of these four units is expected to need 12 GB or more to route,
   so none could run beside the `ptr_fb` run within the 20 GB that two
   layouts may take here. `ptr_ctl` routed with 0 DRC violations in its
   first attempt (revision 2bb477b) and missed BC hold by 1.6 ps at outputs
