@@ -238,3 +238,43 @@ def run_cocotb(
     tests = len(re.findall(r"<testcase", text))
     assert tests > 0, f"{name}: no cocotb test ran"
     assert failures == 0, f"{name}: {failures} of {tests} cocotb tests failed, see {results}"
+
+
+# Sizes of the top-level builds
+TOP_SIZES = {
+    "max": {"NUM_SESSIONS": 1024, "NUM_INSTRUMENTS": 16384, "NUM_ORDERS": 32768},
+    "mid": {"NUM_SESSIONS": 256, "NUM_INSTRUMENTS": 4096, "NUM_ORDERS": 16384},
+    "min": {"NUM_SESSIONS": 64, "NUM_INSTRUMENTS": 1024, "NUM_ORDERS": 4096},
+}
+
+
+def top_cases(cases):
+    """Turn (module, cocotb test, build, expected-failure reason or None[, slow]) rows into pytest parameters."""
+    params = []
+    for case in cases:
+        module, testcase, size, reason = case[:4]
+        slow = len(case) > 4 and case[4]
+        marks = []
+        if reason:
+            marks.append(pytest.mark.xfail(reason=reason, strict=False))
+        if slow:
+            marks.append(pytest.mark.slow)
+        params.append(pytest.param(module, testcase, size, id=f"{testcase}[{size}]", marks=marks))
+    return params
+
+
+def run_top(module, testcase, size):
+    """Run one cocotb test of dv/top on the ptr_top model of one build."""
+    # The runner hands the simulator this process's sys.path, so the model package must be on it
+    if str(DV) not in sys.path:
+        sys.path.append(str(DV))
+    parameters = TOP_SIZES[size]
+    run_cocotb(
+        f"ver/top_{size}",
+        "ptr_top",
+        read_filelist(RTL / "ptr.f"),
+        str(DV / "top" / f"{module}.py"),
+        parameters=parameters,
+        testcase=testcase,
+        plusargs=[f"+{name}={value}" for name, value in parameters.items()],
+    )
