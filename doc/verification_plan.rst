@@ -220,6 +220,17 @@ Checks
    * - Reset
      - No input handshake and no output ``tvalid`` from the second cycle of
        reset on
+   * - Reset, first cycle
+     - ``pready``, ``s_ord_tready`` and ``s_fb_tready`` low in every cycle
+       with ``rst_n`` low, the first included. The bound checkers assert it
+       in every test on the ports of ``ptr_top``, with no reset disable:
+       ``pready_low_in_reset`` in ``ptr_apb_checker``, and
+       ``ord_tready_low_in_reset`` and ``fb_tready_low_in_reset`` in
+       ``ptr_io_checker``. ``pready_only_out_of_reset`` in
+       ``ptr_ctl_checker`` also asserts that ``pready`` equals ``rst_n``, and
+       ``fb_tready_low_in_reset`` in ``ptr_fb_checker`` checks the feedback
+       unit's own port. The reset tests check the same three ports at every
+       rising edge in reset
    * - Registers
      - Every APB read is compared with the model: identity and size
        registers, ``STATUS`` bits 0, 1, 3 and 4, ``CONTROL``,
@@ -899,6 +910,52 @@ way.
        completes with bad command, changes nothing and leaves the error to
        the scrubber, which counts it once
 
+Reset tests
+-----------
+
+``dv/top/test_reset.py`` drives transfers that meet a reset. A watcher
+samples ``pready``, ``s_ord_tready`` and ``s_fb_tready`` at every rising edge
+with ``rst_n`` low, from the first one on, and any of them high fails the
+test. The port monitor leaves out the first two reset cycles, so it can't
+catch a port that takes a transfer in the first cycle of reset. The four
+tests take about 25 seconds with three pytest workers once the builds are up
+to date.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``apb_in_reset[min]``, ``apb_in_reset[max]``
+     - ``rst_n`` held low for six cycles (R0 to R5), with an APB setup phase
+       in R1 and the access phase held from R2 on. The transfer must not
+       complete in reset, and must complete in cycle 0 after it without
+       ``pslverr`` and take effect. Writes of ``IRQ_ENABLE``, ``CONTROL``
+       (also seen in ``STATUS`` bit 4), ``TBL_INDEX``, ``TBL_DATA3`` and
+       word 0 of ``SESSION_KILL`` must read back, and reads of ``ID`` and
+       ``NUM_ORDERS`` must return their values. Last, 1,427 is written to
+       ``AGE_TIMEOUT`` in the same way. It must read 1,427 after the init
+       sweep, and a new order left unanswered must log an expired request
+       (cause 0x07) and put its account into reject-new by 40 cycles after
+       ``c0`` + ``AGE_TIMEOUT``, so that the account's next order is
+       rejected with reject-new
+   * - ``order_frame_cut_by_reset[min]``
+     - Five rounds, with k from 2 to 6. While forwards and feedback are in
+       flight, beats 0 to k − 1 of a new order are taken on ``s_ord``, and
+       beat k is offered in the first cycle of a four-cycle reset and held
+       through it. From cycle 0 after reset a new order and a feedback
+       frame are offered, and an APB write of ``IRQ_ENABLE`` has its setup
+       phase in cycle 0. The write must complete in cycle 1 and read back.
+       Both frames must wait for ``tready`` and be taken when it rises after
+       the init sweep. The order is rejected for its disabled session, and
+       the feedback frame puts the global scope into reject-new, which the
+       host recovers. On a fresh configuration a new order must then be
+       forwarded, and its ack and full fill must reach the exposure entry.
+       No outcome may name the cut order
+   * - ``feedback_frame_cut_by_reset[min]``
+     - The same rounds with a fill cut on ``s_fb``, while new orders are in
+       flight on ``s_ord``
+
 Requests that meet
 ------------------
 
@@ -1564,7 +1621,10 @@ The following are not exercised by any top-level test:
   later passes, which the specification states only for session and account
   entries (``exposure_double_scrub`` and ``position_double_scrub`` log the
   counters after a second pass but do not check them);
-* host writes of an exposure entry next to a single-bit error.
+* host writes of an exposure entry next to a single-bit error;
+* command writes (``TBL_CMD``, ``MC_CMD``, ``RECOVER_CMD``,
+  ``SESSION_RESET`` and ``ERRLOG_POP``) started in reset, because the reset
+  tests write only registers.
 
 Known failures
 --------------

@@ -135,6 +135,8 @@ def completion_problems(name, where, slverr):
     problems = []
     if isinstance(where, str):
         problems.append(f"{name}: transfer completed in {where} with rst_n low, pslverr {slverr}")
+    elif where != 0:
+        problems.append(f"{name}: transfer started in reset completed in cycle {where}, not in cycle 0")
     if slverr:
         problems.append(f"{name}: pslverr set on completion")
     return problems
