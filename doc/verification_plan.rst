@@ -231,6 +231,17 @@ Checks
        ``fb_tready_low_in_reset`` in ``ptr_fb_checker`` checks the feedback
        unit's own port. The reset tests check the same three ports at every
        rising edge in reset
+   * - One count per corrected word
+     - The reference tables and the throttle keep a record of each entry
+       whose corrected words were counted until a write of the entry lands.
+       ``lookup_record_room``, ``check_record_room`` and
+       ``record_slots_apart`` in ``ptr_ref_repair_checker`` and
+       ``throttle_repair_room`` in ``ptr_throttle_checker`` assert that a
+       new record always finds a free slot of its own,
+       ``throttle_repair_cleared`` that a throttle record is cleared within
+       12 cycles, and ``throttle_write_back_alone`` that a throttle
+       write-back never meets a slot write. The count tests check the
+       counter itself
    * - Registers
      - Every APB read is compared with the model: identity and size
        registers, ``STATUS`` bits 0, 1, 3 and 4, ``CONTROL``,
