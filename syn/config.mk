@@ -76,6 +76,13 @@ export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 export PLACE_DENSITY = 0.40
 endif
 
+# Build the clock tree of ptr_exp without dummy loads. Its first layout
+# stopped in clock tree synthesis because detailed placement found no site
+# within reach for one dummy load (clkload0, DPL-0036).
+ifeq ($(DESIGN_NAME),ptr_exp)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
 # count cells per unit. The front end names each module after its instance.
 ifeq ($(PTR_KEEP_UNITS),1)
