@@ -177,6 +177,7 @@ as failed.
 | `ptr_chk` | 5 | Revision a12cb6e, as `ptr_egress` run 5 | 24,793 (4), 3,280.4 µm² | Whole flow | WC +54.8 / 0, BC +160.7 / 0 | WC +44.0 / 0, BC +6.5 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_chk` |
 | `ptr_ingress` | 5 | Revision 7f17991, as `ptr_egress` run 5 | 8,707 (2), 1,195.7 µm² | Whole flow | WC +58.0 / 0, BC +207.4 / 0 | WC +39.9 / 0, BC +7.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ingress` |
 | `ptr_fb` | 3 | Revision 7f17991, as `ptr_egress` run 5 | 32,216 (2), 4,249.4 µm² | Whole flow | WC +18.1 / 0, BC +226.6 / 0 | WC +42.2 / 0, BC +5.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
+| `ptr_exp` | 1 | Revision ca6aecc, as `ptr_egress` run 5 | 38,256 (87) after synthesis | Detailed placement | — | — | Not reached: detailed placement in clock tree synthesis found no site within reach for one dummy clock load (`clkload0`, DPL-0036) | `make pnr PNR_UNITS=ptr_exp` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -223,8 +224,11 @@ that every later step and the final figures use the budgets as they stand.
 many buffers in front of them, and `syn/repair_limit.tcl` lets the resizer
 add buffers up to 40% of the instances rather than 20%.
 
-`ptr_exp` and `ptr_ord` have not been laid out, because each is still far
-past the unit size that the flow lays out in an hour (see Known issues).
+`ptr_ord` has not been laid out, because it is still far past the unit
+size that the flow lays out in an hour (see Known issues). The first run of
+`ptr_exp` is its first attempt, and it stopped in clock tree synthesis.
+`syn/config.mk` now builds its clock tree without dummy loads, which has not
+been through a whole layout yet.
 
 The units were first reduced without changing any port cycle. Arrays of up
 to 256 words and over 1,024 bits moved from flops into small SRAM macros
@@ -332,12 +336,14 @@ because those stripes meet other M6 stripes.
   DRC violation, no negative setup or hold slack at WC and BC, the power
   grid connected) is met on this revision by `ptr_ingress`, `ptr_chk` and
   `ptr_egress` (their fifth runs) and `ptr_fb` (its third run).
-  `ptr_ctl`, `ptr_ref`, `ptr_exp` and `ptr_ord` have not been laid out on
-  this revision. The APB and `irq` outputs of `ptr_ctl` have therefore not
-  been timed against the 50 ps output hold of the chip outputs, which the
-  other chip outputs meet in the runs above. Each of these four units is expected to need 12 GB or more to route,
-  so none could run beside the `ptr_fb` run within the 20 GB that two
-  layouts may take here. `ptr_ctl` routed with 0 DRC violations in its
+  `ptr_ctl`, `ptr_ref` and `ptr_ord` have not been laid out on this
+  revision. The APB and `irq` outputs of `ptr_ctl` have therefore not been
+  timed against the 50 ps output hold of the chip outputs, which the other
+  chip outputs meet in the runs above. Each of these three units is
+  expected to need 12 GB or more to route, so none could run beside
+  another layout within the 20 GB that two layouts may take here. The
+  first attempt of `ptr_exp` stopped in clock tree synthesis, where
+  detailed placement found no site for one dummy clock load. `ptr_ctl` routed with 0 DRC violations in its
   first attempt (revision 2bb477b) and missed BC hold by 1.6 ps at outputs
   timed 10 ps tighter than their budgets. Its detailed routing took 2 h
   27 min and 13.6 GB, because with its pins spread over M4 to M7 the first
@@ -438,7 +444,7 @@ because those stripes meet other M6 stripes.
   syndrome by its weight and a FIFO head read through an AND-OR select. It
   was not merged, because both modules are in every unit and would change
   the RTL of units already laid out. `ptr_exp` meets the
-  aim with 37,545 cells. Neither unit has been laid out, and no size below
+  aim with 37,545 cells. Neither unit has been laid out whole, and no size below
   the minimum has been tried.
 - `ptr_ctl` keeps its 16-entry error log in flops, which takes 19,481 of
   its 28,634 cells (`make cells CELL_UNITS=ptr_ctl`, revision 6505aa4).
