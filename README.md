@@ -340,8 +340,7 @@ because those stripes meet other M6 stripes.
   revision. The APB and `irq` outputs of `ptr_ctl` have therefore not been
   timed against the 50 ps output hold of the chip outputs, which the other
   chip outputs meet in the runs above. Each of these three units is
-  expected to need 12 GB or more to route, so none could run beside
-  another layout within the 20 GB that two layouts may take here. The
+  expected to need 12 GB or more to route. The
   first attempt of `ptr_exp` stopped in clock tree synthesis, where
   detailed placement found no site for one dummy clock load. `ptr_ctl` routed with 0 DRC violations in its
   first attempt (revision 2bb477b) and missed BC hold by 1.6 ps at outputs
