@@ -178,6 +178,7 @@ as failed.
 | `ptr_ingress` | 5 | Revision 7f17991, as `ptr_egress` run 5 | 8,707 (2), 1,195.7 µm² | Whole flow | WC +58.0 / 0, BC +207.4 / 0 | WC +39.9 / 0, BC +7.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_ingress` |
 | `ptr_fb` | 3 | Revision 7f17991, as `ptr_egress` run 5 | 32,216 (2), 4,249.4 µm² | Whole flow | WC +18.1 / 0, BC +226.6 / 0 | WC +42.2 / 0, BC +5.0 / 0 | 0 DRC, 0 unrouted, power grid passed | `make pnr PNR_UNITS=ptr_fb` |
 | `ptr_exp` | 1 | Revision ca6aecc, as `ptr_egress` run 5 | 38,256 (87) after synthesis | Detailed placement | — | — | Not reached: detailed placement in clock tree synthesis found no site within reach for one dummy clock load (`clkload0`, DPL-0036) | `make pnr PNR_UNITS=ptr_exp` |
+| `ptr_exp` | 2 | Revision e927871, as run 1 with no dummy clock loads | 38,256 (87) after synthesis | Clock tree synthesis | Setup not fully repaired (RSZ-0062) | Hold repair found 4,022 failing endpoints and inserted 5,929 buffers, 82 of which detailed placement could not place (DPL-0036) | Not reached | `make pnr PNR_UNITS=ptr_exp` |
 
 The second run of `ptr_egress` was routed in two sittings: its detailed
 routing was started again from the stored global route, and its corner
@@ -225,10 +226,11 @@ many buffers in front of them, and `syn/repair_limit.tcl` lets the resizer
 add buffers up to 40% of the instances rather than 20%.
 
 `ptr_ord` has not been laid out, because it is still far past the unit
-size that the flow lays out in an hour (see Known issues). The first run of
-`ptr_exp` is its first attempt, and it stopped in clock tree synthesis.
-`syn/config.mk` now builds its clock tree without dummy loads, which has not
-been through a whole layout yet.
+size that the flow lays out in an hour (see Known issues). Both runs of
+`ptr_exp` are attempts, and both stopped in clock tree synthesis: the
+first on a dummy clock load that detailed placement could not place, and
+the second, without dummy loads, on 82 of the 5,929 hold buffers that
+hold repair inserted.
 
 The units were first reduced without changing any port cycle. Arrays of up
 to 256 words and over 1,024 bits moved from flops into small SRAM macros
@@ -340,9 +342,11 @@ because those stripes meet other M6 stripes.
   revision. The APB and `irq` outputs of `ptr_ctl` have therefore not been
   timed against the 50 ps output hold of the chip outputs, which the other
   chip outputs meet in the runs above. Each of these three units is
-  expected to need 12 GB or more to route. The
-  first attempt of `ptr_exp` stopped in clock tree synthesis, where
-  detailed placement found no site for one dummy clock load. `ptr_ctl` routed with 0 DRC violations in its
+  expected to need 12 GB or more to route. `ptr_exp`
+  misses the release check after two attempts. Both stopped in clock tree
+  synthesis (best figure: hold repair inserted 5,929 buffers for 4,022
+  failing endpoints, and 82 of them could not be placed), so it has no
+  routed figures. `ptr_ctl` routed with 0 DRC violations in its
   first attempt (revision 2bb477b) and missed BC hold by 1.6 ps at outputs
   timed 10 ps tighter than their budgets. Its detailed routing took 2 h
   27 min and 13.6 GB, because with its pins spread over M4 to M7 the first
