@@ -132,7 +132,7 @@ Other targets run outside CI:
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 17a3559 | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes on the netlist of revision 17a3559 with every flop started at a random bit; started from X it fails by X pessimism (see Known issues) | `make gls` |
 | Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision d1408f6 it passed in 36 min 45 s, 108 minutes of CPU time, on eight cores that it shared at a lower priority with a layout and a gate-level run, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
-| The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 66 min 28 s, 102 minutes of CPU time (revision 46a7790, before the late select of the position merge and the fix of `key_scrub_neighbours`) | `make ci` |
+| The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 82 min 16 s, 126 minutes of CPU time (revision 5cad20d, with a layout running on the other six cores) | `make ci` |
 
 ### Unit layouts
 
@@ -484,11 +484,10 @@ because those stripes meet other M6 stripes.
   pipeline only through ops issued on a host grant. That `ptr_ord` reads
   the op, way and buckets only on a grant is seen in its RTL and is not
   proved.
-- On two cores CI spends most of its time building models. The build step
-  of the coverage models took 57 of its 66 minutes, beside the mutants and
-  the proofs, and every test waits until all the models are built. The
-  two-core run was made on a revision before the last change to
-  `ptr_exp_position` and to one test, and has not been repeated.
+- On two cores CI spends most of its time building models. On revision
+  5cad20d the tests started about 65 of its 82 minutes in, after the
+  coverage models, the mutants and the proofs, and they took 15 minutes.
+  That leaves 8 minutes of the 90-minute target.
 - A full-bucket reject (table full while free data slots remain) is tested
   at the top level on the minimum build only. `full_bucket_reject` fills
   every way of one key's four candidate buckets with 18 orders chosen with
