@@ -485,7 +485,7 @@ because those stripes meet other M6 stripes.
   the op, way and buckets only on a grant is seen in its RTL and is not
   proved.
 - On two cores CI spends most of its time building models. On revision
-  5cad20d the tests started about 65 of its 82 minutes in, after the
+  5cad20d the tests started about 67 of its 82 minutes in, after the
   coverage models, the mutants and the proofs, and they took 15 minutes.
   That leaves 8 minutes of the 90-minute target.
 - A full-bucket reject (table full while free data slots remain) is tested
