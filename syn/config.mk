@@ -69,7 +69,7 @@ ifneq ($(filter $(DESIGN_NAME),ptr_ref ptr_exp ptr_ord),)
 export PTR_RAIL_CUT_PITCH = 0.216
 endif
 
-# Space the 52 macros of ptr_ord 10 um apart, as those of ptr_exp
+# Space the 52 macros of ptr_ord 5 um apart, as those of ptr_exp
 ifeq ($(DESIGN_NAME),ptr_ord)
 export MACRO_PLACE_HALO = 5 5
 export MACRO_BLOCKAGE_HALO = 1

@@ -182,9 +182,12 @@ A few units have settings of their own in `syn/config.mk`:
 | `ptr_ref` | Macros 10 µm apart with a 1 µm blockage | Packed, the 46 table macros left no rows between them, the clock tree's leaf buffers moved up to 128 µm away after the tree was balanced, and the macro clocks arrived up to 500 ps after the flops that write them |
 | `ptr_exp` | Macros 5 µm apart with a 1 µm blockage | Packed, the 87 macros left no rows between them, and hold buffers found no site (DPL-0036). A 10 µm halo leaves the macro placer too little room (MPL-0065) |
 | `ptr_exp` | Clock tree without dummy loads | Detailed placement found no site within reach for a dummy load (DPL-0036) |
+| `ptr_exp` | Pins on the left edge only, core 35% used | With pins on every edge, the flops of the fault output were placed at far corners, where their clock came 430 ps after the flops near the tree's balance point, and the output missed its budget by 170 ps after clock tree synthesis |
+| `ptr_exp` | Setup repaired with 20 ps to spare (`SETUP_SLACK_MARGIN`) | Repaired to zero, the position-table address path from the increase inputs came out 7.7 ps short after global routing |
 | `ptr_ctl` | Pins on every fourth track of M4 to M7 | With the platform's settings its 2,770 pin bits, most of them host response buses, took every second M4 and M5 track along the left and bottom edges, and detailed routing stopped with several times the violations of other units |
 | `ptr_ctl` | Placement density 0.4 | At 0.5 its read-select cells packed up to 1,550 signal pins into a 10 µm square against 1,270 on `ptr_chk` and filled only two thirds of the core. At 0.4 its pins per area match `ptr_chk` and 15% of the core is spare |
-| `ptr_ref`, `ptr_ord` | Detailed routing with two threads (`syn/route_threads.tcl`) | Router memory (see below). `ptr_ord` has more macros and cells than `ptr_ref` |
+| `ptr_ord` | Macros 5 µm apart with a 1 µm blockage | As on `ptr_exp` |
+| `ptr_ref`, `ptr_exp`, `ptr_ord` | M1 to M2 rail cuts every 0.216 µm (`PTR_RAIL_CUT_PITCH`) | Router memory (see below) |
 
 Every unit repairs hold with 10 ps to spare (`HOLD_SLACK_MARGIN`), because
 detailed routing moves the slack at the macro data pins by several
@@ -201,11 +204,18 @@ as they stand. Every macro input needs 50 ps of hold, so
 instances rather than 20%.
 
 Detailed routing of a 20,000 to 35,000-cell unit takes one to three hours
-and 7 to 14 GB with two or three threads. The router's memory grows with
-its threads, and with four the router of `ptr_ref` held 23.6 GB in its
-first pass, which is why it routes with two. Only one large unit should
+and 7 to 14 GB, and the thread count barely changes the memory. The router
+works on regions about 4 µm square, up to 1,024 of them at a time, and
+keeps the design-rule checker of each region, with every shape in and
+around it, until the whole batch is done. The platform's grid joins the M1
+and M2 rails with a cut every 0.036 µm, 10.5 million cuts on `ptr_ref`,
+and with them the router of `ptr_ref` passed the 24 GB of this host in its
+first pass. On the three largest units the cuts are 0.216 µm apart (1.75
+million on `ptr_ref`), and `check_power_grid` still passes on both nets of
+`ptr_ref` rebuilt that way after global routing. Only one large unit should
 route at a time on a 24 GB host, so keep `PNR_JOBS` at 1 there. A plain
-`make pnr` therefore takes several hours per large unit.
+`make pnr` lays the eight units out one after another and takes most of a
+day.
 
 The table gives one run per unit, with times in ps.
 
@@ -275,6 +285,11 @@ then has three via columns per net, every 8.4 µm wide macro four and every
 vias of VDD (PDN-0195) where core M5 stripes end 2 µm below a row of
 macros. `check_power_grid` still passes, because those stripes meet other
 M6 stripes.
+
+On `ptr_ref`, `ptr_exp` and `ptr_ord` the M1 and M2 rails are joined by a
+cut every 0.216 µm, where the platform places one every 0.036 µm (Unit
+layouts gives the reason). The `make grid` rows below were run with the
+platform's rail cuts.
 
 `make grid` checks the flow's `2_floorplan.odb` of each unit and writes
 `grid.log` beside it. A failed check makes the target fail. The checks
