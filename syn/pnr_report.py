@@ -2,6 +2,7 @@
 """Summarize layout runs of the OpenROAD flow, with the power-grid check."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -12,6 +13,10 @@ SUPPLY_NETS = ("VDD", "VSS")
 CLOCK_PERIOD_PS = 2560.0
 COUNTS = ("unrouted_nets", "unconstrained_ports", "unconstrained_endpoints")
 LISTED_INSTANCES = 4
+
+# OpenSTA gives a corner with no timed path a worst slack of 1e30 s, which
+# the report prints as about 1e42 ps
+UNTIMED_SLACK_PS = 1e30
 
 
 class ReportError(Exception):
@@ -35,7 +40,10 @@ def corner_figures(path):
         match = re.fullmatch(r"(\w+) (setup|hold) worst_slack (\S+) tns (\S+)", line)
         if match:
             corner, check, worst, total = match.groups()
-            figures[(corner, check)] = (float(worst), float(total))
+            worst, total = float(worst), float(total)
+            if not abs(worst) < UNTIMED_SLACK_PS or math.isnan(total):
+                raise ReportError(f"no timed {corner} {check} path in {path}: {line!r}")
+            figures[(corner, check)] = (worst, total)
             continue
         match = re.fullmatch(r"(\w+) (\d+)", line)
         if match and match.group(1) in COUNTS:
@@ -56,6 +64,11 @@ def corner_figures(path):
         if key not in figures:
             raise ReportError(f"no {key} line in {path}")
     return figures
+
+
+def negative(slack):
+    # Count -0.0 as negative, because the report rounds slack to 0.1 ps
+    return math.copysign(1.0, slack) < 0
 
 
 def error_file_instances(path):
@@ -150,7 +163,7 @@ def main():
             continue
         slacks = [row[(c, k)] for c in CORNERS for k in ("setup", "hold")]
         clean = (
-            all(worst >= 0 for worst, _ in slacks)
+            not any(negative(worst) for worst, _ in slacks)
             and row["drc"] == 0
             and all(row[key] == 0 for key in COUNTS)
             and row["clock_period_ps"] == CLOCK_PERIOD_PS
