@@ -27,9 +27,12 @@ def metric(path, key):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     metrics = json.loads(path.read_text())
-    if key not in metrics:
+    if not isinstance(metrics, dict) or key not in metrics:
         raise ReportError(f"no {key} in {path}")
-    return metrics[key]
+    value = metrics[key]
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise ReportError(f"{key} in {path} is not a number: {value!r}")
+    return value
 
 
 def corner_figures(path):
