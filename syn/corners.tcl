@@ -12,18 +12,47 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Count signal nets with two or more pins and no wire
+# Count nets without a wire and pins that their wire does not reach
+# Extraction gives a pin a node only where its net's wire touches it, so a
+# pin left open on a partly routed net has none. Without extraction no pin
+# has a node, and every pin counts as open.
 set unrouted 0
+set open_pins 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
+    continue
+  }
+  set reached [dict create]
+  foreach node [$net getCapNodes] {
+    if {[$node isITerm]} {
+      dict set reached iterm[$node getNode] 1
+    } elseif {[$node isBTerm]} {
+      dict set reached bterm[$node getNode] 1
+    }
+  }
+  foreach iterm [$net getITerms] {
+    if {![dict exists $reached iterm[$iterm getId]]} {
+      puts "corners: net [$net getName] does not reach [[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+      incr open_pins
+    }
+  }
+  foreach bterm [$net getBTerms] {
+    if {![dict exists $reached bterm[$bterm getId]]} {
+      puts "corners: net [$net getName] does not reach port [$bterm getName]"
+      incr open_pins
+    }
   }
 }
 puts $report "unrouted_nets $unrouted"
+puts $report "open_pins $open_pins"
 
 # Record the max and min delays of each port
 # OpenSTA has no command that returns a port's delays, so the constraints in

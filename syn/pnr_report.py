@@ -11,7 +11,7 @@ FLOW_PATH = "asap7/ptr/base"
 CORNERS = ("WC", "BC")
 SUPPLY_NETS = ("VDD", "VSS")
 CLOCK_PERIOD_PS = 2560.0
-COUNTS = ("unrouted_nets", "unconstrained_ports", "unconstrained_endpoints")
+COUNTS = ("unrouted_nets", "open_pins", "unconstrained_ports", "unconstrained_endpoints")
 LISTED_INSTANCES = 4
 
 # OpenSTA gives a corner with no timed path a worst slack of 1e30 s, which
@@ -150,7 +150,7 @@ def main():
     header = (
         f"{'run':12} {'cells':>7} {'area um2':>9} {'macros':>6} "
         + " ".join(f"{c + ' ' + k + ' ws/tns':>19}" for c in CORNERS for k in ("setup", "hold"))
-        + f" {'drc':>5} {'unrouted':>8} {'ports':>5} {'ends':>5} {'period':>7}  result"
+        + f" {'drc':>5} {'unrouted':>8} {'opens':>5} {'ports':>5} {'ends':>5} {'period':>7}  result"
     )
     print(header)
     failed = False
@@ -176,7 +176,7 @@ def main():
         print(
             f"{row['run']:12} {row['cells']:>7} {row['area']:>9.1f} {row['macros']:>6} "
             + " ".join(f"{f'{worst:.1f}/{total:.1f}':>19}" for worst, total in slacks)
-            + f" {row['drc']:>5} {row['unrouted_nets']:>8} {row['unconstrained_ports']:>5}"
+            + f" {row['drc']:>5} {row['unrouted_nets']:>8} {row['open_pins']:>5} {row['unconstrained_ports']:>5}"
             + f" {row['unconstrained_endpoints']:>5} {row['clock_period_ps']:>7.1f}"
             + f"  {'clean' if clean else 'FAILS'}"
         )
