@@ -23,6 +23,13 @@ lay_out() {
   local unit=$1 run=$2 params status=0
   params=$(unit_params "$root/rtl/$unit.v")
   rm -f "$run/flow.status"
+
+  # Clear the flow's folders of an earlier run
+  # The flow's make skips a step whose output is newer than its inputs, and
+  # it neither tracks syn/config.mk nor removes the log of a final report
+  # that failed, so a kept folder can pass with the reports of an older layout.
+  rm -rf "$run/results" "$run/logs" "$run/reports" "$run/objects"
+
   echo "pnr: $unit with ${params:-default sizes }in $run ($(date +%H:%M))"
   (cd "$run" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$unit" VERILOG_TOP_PARAMS="$params" NUM_CORES="$cores" >flow.log 2>&1) || status=$?
