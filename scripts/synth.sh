@@ -20,10 +20,15 @@ if [ -n "$params" ]; then
   flow+=(VERILOG_TOP_PARAMS="$params")
 fi
 
+# Remove the netlist and reports of an earlier synthesis
+# The flow's make tracks the RTL but neither the parameters nor
+# syn/config.mk, so it would keep a netlist of other sizes and time it again.
+"${flow[@]}" clean_synth >synth.log 2>&1 || { echo "synth: could not clear $build, see $build/synth.log"; exit 1; }
+
 # Synthesize
 echo "synth: yosys through the flow in $build"
 status=0
-"${flow[@]}" synth >synth.log 2>&1 || status=$?
+"${flow[@]}" synth >>synth.log 2>&1 || status=$?
 grep -E "^(Log|1_)|Error|ERROR" synth.log || true
 [ "$status" -eq 0 ] || { echo "synth: the flow failed, see $build/synth.log"; exit 1; }
 netlist=results/asap7/ptr/base/1_2_yosys.v
