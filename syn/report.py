@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Summarize the synthesis statistics and the post-synthesis timing report."""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -19,7 +20,7 @@ def main():
     macros = sum(int(n) for n in re.findall(rf"^\s+(\d+)\s+{number}\s+fake(?:ram|regfile)\S*\s*$", total, re.M))
     area = re.findall(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", stat)
     unbuffered = re.search(r"== unbuffered netlist\s*\nworst slack max (\S+)", timing)
-    buffered = timing.split("== worst slack per path group", 1)[-1]
+    buffered = timing.partition("== worst slack per path group")[2]
     slack = re.search(r"^worst slack max (\S+)", buffered, re.M)
     tns = re.search(r"^tns max (\S+)", buffered, re.M)
 
@@ -70,6 +71,21 @@ def main():
         print("failing endpoints by unit (count, worst ps):")
         for unit, (count, worst) in sorted(per_unit.items(), key=lambda item: item[1][1]):
             print(f"  {unit}: {count}, {worst}")
+
+    # Fail on an untimed or negative slack after buffering
+    # The slack before buffering is not checked, because a single gate drives
+    # up to a hundred macro pins there. A slack of -0.0 counts as negative,
+    # because the report rounds it to 0.1 ps.
+    try:
+        worst_slack = float(slack.group(1))
+    except ValueError:
+        worst_slack = math.nan
+    if not math.isfinite(worst_slack):
+        print(f"synth report: no timed setup path after fan-out buffering (worst slack {slack.group(1)})")
+        return 1
+    if math.copysign(1.0, worst_slack) < 0:
+        print(f"synth report: worst setup slack after fan-out buffering is {slack.group(1)} ps")
+        return 1
     return 0
 
 
