@@ -72,6 +72,15 @@ def main():
         for unit, (count, worst) in sorted(per_unit.items(), key=lambda item: item[1][1]):
             print(f"  {unit}: {count}, {worst}")
 
+    # Fail on cells without a timing model
+    # OpenROAD links a cell that has a LEF view but no Liberty view with only a
+    # warning (ORD-2011), and the timer then leaves out every path through it.
+    untimed = re.findall(r"\[WARNING (?:ORD-2011|STA-0198)\] (.*)", timing)
+    for line in untimed:
+        print(f"synth report: {line}")
+    if untimed:
+        return 1
+
     # Fail on an untimed or negative slack after buffering
     # The slack before buffering is not checked, because a single gate drives
     # up to a hundred macro pins there. A slack of -0.0 counts as negative,
