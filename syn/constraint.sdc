@@ -59,14 +59,17 @@ if {$reference_pin eq ""} {
 # the routed tree came out faster than the estimate and unevenly so: on
 # ptr_fb the flops' clock arrived 37 ps earlier and the SRAM macros' 12 ps
 # earlier, so a write-data pin repaired to +10.0 ps ended at -20.5 ps, and on
-# ptr_chk an output repaired to +10 ps ended at -0.1 ps. The repair therefore
-# aims 30 ps higher at macro clock pins and 10 ps higher at outputs. Every
-# other step, and the final timing, uses the budgets as they stand.
+# ptr_chk an output repaired to +10 ps ended at -0.1 ps. The estimate also
+# overstates the wire from an output buffer to its port: on ptr_ref an output
+# repaired to +21.3 ps ended at -1.4 ps, 16.7 ps of it in that buffer and
+# wire. The repair therefore aims 30 ps higher at macro clock pins and at
+# outputs. Every other step, and the final timing, uses the budgets as they
+# stand.
 set hold_guard_macro 0
 set hold_guard_output 0
 if {[info exists ::env(PTR_HOLD_GUARD)] && $::env(PTR_HOLD_GUARD)} {
   set hold_guard_macro 30
-  set hold_guard_output 10
+  set hold_guard_output 30
 }
 
 set budget_rules {}
