@@ -102,8 +102,8 @@ Other targets run outside CI:
 | `make test` | The tests of `make coverage` without coverage |
 | `make scrub` | Measures the scrub period of every table at the default sizes |
 | `make model` | Model-checks the Murphi models in `formal/murphi` (Debian package `rumur`) |
-| `make synth` | Synthesizes the full-size design with the OpenROAD flow, keeping the eight units as modules so that the report gives cells per unit, and times it at the slow corner before placement |
-| `make gls` | Synthesizes `ptr_top` at the minimum sizes and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
+| `make synth` | Synthesizes the full-size design with the OpenROAD flow, keeping the eight units as modules so that the report gives cells per unit, and times it at the slow corner before placement. It fails on a negative or untimed worst slack after pre-placement fan-out buffering and on a cell without a timing model |
+| `make gls` | Synthesizes `ptr_top` at the minimum sizes, with the checks of `make synth`, and simulates the netlist in Icarus with the ASAP7 cell models: a reset check from X and the `smoke` test against the model |
 | `make pnr` | Lays out each unit in `PNR_UNITS` alone at the minimum sizes with the OpenROAD flow, summarizes every run with `syn/pnr_report.py` and fails if a flow failed or a run is not clean (see Unit layouts) |
 | `make grid` | Runs the flow for each unit in `GRID_UNITS` through the floorplan and power grid only, then counts the M4 to M5 via columns of VDD and VSS on every macro and runs `check_power_grid` on both nets, with the logic cells removed because they are not placed yet |
 | `make cells` | Synthesizes each unit in `CELL_UNITS` alone at the minimum sizes with the flow's synthesis step, once flattened as `make pnr` lays it out and once with the unit's own submodules kept, prints the cells and macros of the unit and of each submodule, and times the flattened netlist at the WC corner after pre-placement buffering as `make synth` does |
@@ -151,11 +151,14 @@ make pnr PNR_UNITS="ptr_chk ptr_fb"
 
 Every unit in `PNR_UNITS` (all eight by default) is laid out, also after
 another has failed, `PNR_JOBS` at a time (default 1) with `NUM_CORES`
-threads each (default 4). `syn/pnr_report.py` then summarizes every run,
-and the target fails if a flow failed or a run is not clean.
+threads each (default 4). Each layout starts from an empty run folder,
+because the flow's make neither tracks `syn/config.mk` nor removes the log
+of a final report that failed, so a kept folder could pass on the reports
+of an older layout. `syn/pnr_report.py` then summarizes every run, and the
+target fails if a flow failed or a run is not clean.
 
-A run is clean when every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at WC or BC, the flow's final
+A run is clean when every net is routed and reaches every pin it
+connects, the router reports no DRC violation, no setup or hold slack is negative at WC or BC, the flow's final
 power-grid check passes on VDD and VSS, no port other than the clock lacks
 a maximum or a minimum delay, no endpoint is unconstrained, and the one
 clock has a period of 2,560 ps. The figures come from three files of the
@@ -163,12 +166,14 @@ run:
 
 | File | Written by | Figures |
 |---|---|---|
-| `6_corners.rpt` | `syn/corners.tcl`, after the final extraction | Worst and total negative slack per corner, unrouted nets, ports without a maximum or minimum delay, unconstrained endpoints (as `check_setup -unconstrained_endpoints` counts them), clock period |
+| `6_corners.rpt` | `syn/corners.tcl`, after the final extraction | Worst and total negative slack per corner, unrouted nets, pins that the extracted wire of a routed net does not reach, ports without a maximum or minimum delay, unconstrained endpoints (as `check_setup -unconstrained_endpoints` counts them), clock period |
 | `5_2_route.json` | Detailed routing | Router DRC count |
 | `6_report.log` | The flow's final report | `analyze_power_grid` on VDD and VSS |
 
 Cells, area and macros are read from `6_report.json`. `syn/corners.tcl`
-lists each port and endpoint it counts in `6_report.log`. Macro pins that
+lists each port, endpoint and unreached pin it counts in `6_report.log`.
+A slack that rounds to −0.0 ps counts as negative, and a corner that times
+no path fails the run. Macro pins that
 the RTL ties off (the write mask of the register file and the pad bits of a
 RAM's write data) are driven by tie cells, so the timer holds them constant
 and does not count them. A missing report fails the run, and a supply net
