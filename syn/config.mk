@@ -113,10 +113,13 @@ export MACRO_BLOCKAGE_HALO = 1
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* -exclude right:*
 export CORE_UTILIZATION = 35
 
-# Repair setup with 20 ps to spare. Repaired to zero, the position-table
-# address path from the increase inputs came out 7.7 ps short after global
-# routing, when its wires were no longer estimated from placement.
-export SETUP_SLACK_MARGIN = 20
+# Repair setup with 50 ps and hold with 20 ps to spare. With a 20 ps setup
+# margin the position-table address path from the increase inputs had
+# +17.9 ps after global routing and -12.1 ps after detailed routing, and with
+# the 10 ps hold margin of the other units one flop-to-flop path of the
+# position pipeline ended at -0.1 ps at BC.
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # Units kept as modules when PTR_KEEP_UNITS is 1, so that the statistics
@@ -136,7 +139,7 @@ endif
 # margin left -0.8 ps at BC on a routed unit). With 15 ps, repair in clock
 # tree synthesis reached the resizer's buffer limit on ptr_ingress, whose
 # tightest flop allows only about 13 ps before setup suffers.
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN ?= 10
 
 # Raise the buffer limit of hold repair in clock tree synthesis
 export PRE_CTS_TCL = $(PTR_ROOT)/syn/repair_limit.tcl
