@@ -125,6 +125,7 @@ module ptr_ord #(
   localparam [2:0] OP_EXPIRE = 3'd7;
   localparam EXPIRE_DEPTH = 16;
 
+  reg read_cycle_reg;
   wire read_cycle;
 
   // Init sweep
@@ -132,7 +133,18 @@ module ptr_ord #(
   reg init_done_reg;
   wire init_write;
 
-  assign read_cycle = !phase;
+  // Follow phase in a local flop
+  // ptr_ctl holds phase at 0 in reset and toggles it every cycle, so the flop
+  // equals !phase and keeps the phase port off the table enables.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_cycle_reg <= 1'b1;
+    end else begin
+      read_cycle_reg <= phase;
+    end
+  end
+
+  assign read_cycle = read_cycle_reg;
   assign init_write = rst_n && !init_done_reg;
 
   always @(posedge clk) begin

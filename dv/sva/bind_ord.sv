@@ -11,6 +11,7 @@ bind ptr_ord ptr_ord_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .phase(phase),
+    .read_cycle(read_cycle),
     .init_done(init_done),
     .op_valid(op_valid),
     .match_issue(match_issue),

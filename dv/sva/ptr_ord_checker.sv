@@ -11,6 +11,7 @@ module ptr_ord_checker #(
     input logic clk,
     input logic rst_n,
     input logic phase,
+    input logic read_cycle,
     input logic init_done,
     // Data slot grants and the op issued
     input logic op_valid,
@@ -74,6 +75,10 @@ module ptr_ord_checker #(
       end
     end
   end
+
+  // The local read-cycle flop follows phase
+  read_cycle_follows_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) read_cycle == !phase);
 
   // One op per read cycle on the data table, none in write cycles
   one_data_op :
