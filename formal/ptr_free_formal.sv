@@ -35,7 +35,7 @@ module ptr_free_formal #(
   assign rst_n = started_reg;
 
   // Sweep every slot after reset, as ptr_ord does
-  assign init_write = rst_n && !init_done_reg;
+  assign init_write = !init_done_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -145,7 +145,11 @@ module ptr_ord #(
   end
 
   assign read_cycle = read_cycle_reg;
-  assign init_write = rst_n && !init_done_reg;
+
+  // Sweep whenever init is not done
+  // Reset holds the sweep at entry 0, which it writes again after reset, so
+  // rst_n is kept off the macro pins.
+  assign init_write = !init_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
