@@ -672,10 +672,13 @@ record's state. A filled way is taken, and it matches when it holds the
 record's own key, in which case the record takes the slot from the write.
 An emptied way is free and matches nothing. The write leaves every other
 word of the bucket as it was, so the state of those ways stands. The search
-results (hit and slot, a poisoned way that could hold the key, a full set
-of buckets, the way a clear names) include the write in progress and, in
-the cycle after the lookup, the words being loaded. No result is used in
-that cycle. A write-back of the auxiliary record changes no way, and the
+results come from the held state and never include the words being
+loaded, because no op reads a record in the cycle after its lookup. The
+hit and its slot, read at the issue, and the ways read at the commit are
+taken as held, because ops issue and commit in read cycles and no key write
+is then in progress. The results read at X1 (a poisoned way that could hold
+the key, a full set of buckets, the way a clear names) include the write in
+progress. A write-back of the auxiliary record changes no way, and the
 other records already hold its words as corrected, so they do not follow
 it.
 

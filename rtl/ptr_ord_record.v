@@ -103,10 +103,16 @@ module ptr_ord_record #(
   reg way_valid_next;
   reg [SLOT_W-1:0] way_slot_next;
   reg [1:0] way_poison_next;
+  reg [ROW_WAYS-1:0] used_held;
+  reg [ROW_WAYS-1:0] maybe_held;
+  reg way_valid_held;
+  reg [SLOT_W-1:0] way_slot_held;
+  reg [1:0] way_poison_held;
 
   integer snoop_bank;
   integer snoop_way;
   integer state_way;
+  integer held_way;
 
   // Find the writes that land on the held buckets this cycle
   always @(*) begin
@@ -207,25 +213,48 @@ module ptr_ord_record #(
     way_poison_reg <= way_poison_next;
   end
 
+  // Answer from the held state and the write in progress
+  // The results leave out the words being loaded, because none is used in
+  // the load cycle. Ops issue and commit in read cycles, in which no key
+  // write is in progress, so only the results read at X1 follow the write.
+  always @(*) begin
+    for (held_way = 0; held_way < ROW_WAYS; held_way = held_way + 1) begin
+      used_held[held_way]  = way_insert[held_way] || (!way_empty[held_way] && used_reg[held_way]);
+      maybe_held[held_way] = !way_insert[held_way] && !way_empty[held_way] && maybe_reg[held_way];
+    end
+    way_valid_held  = way_valid_reg;
+    way_slot_held   = way_slot_reg;
+    way_poison_held = way_poison_reg;
+    if (way_insert[way_reg]) begin
+      way_valid_held  = 1'b1;
+      way_slot_held   = write_slot;
+      way_poison_held = 2'b00;
+    end else if (way_empty[way_reg]) begin
+      way_valid_held  = 1'b0;
+      way_slot_held   = {SLOT_W{1'b0}};
+      way_poison_held = 2'b00;
+    end
+  end
+
   assign busy = busy_reg;
-  assign hit = |match_next;
-  assign hit_slot = hit ? slot_next : {SLOT_W{1'b0}};
-  assign maybe = |maybe_next;
-  assign full = &used_next;
+  assign hit = |match_reg;
+  assign hit_slot = hit ? slot_reg : {SLOT_W{1'b0}};
+  assign maybe = |maybe_held;
+  assign full = &used_held;
   assign bucket = bucket_reg;
 
-  assign way_valid = way_valid_next;
-  assign way_slot = way_slot_next;
-  assign way_lost = way_poison_next[1];
-  assign way_poison = |way_poison_next;
+  assign way_valid = way_valid_held;
+  assign way_slot = way_slot_held;
+  assign way_lost = way_poison_held[1];
+  assign way_poison = |way_poison_held;
 
   // Words of this load that no write replaced
   assign load_kept = {ROW_WORDS{load_reg}} & ~word_snoop;
 
   assign key_session = session_reg;
   assign key_clord = clord_reg;
-  assign match = match_next;
-  assign used = used_next;
+  assign match = match_reg;
+  assign used = used_reg;
   assign clear = clear_reg;
   assign clear_way = way_reg;
 

@@ -23,10 +23,14 @@ module ptr_ord_checker #(
     input logic [2:0] issue_op,
     input logic [1:0] track_issue_cycle,
     input logic [1:0] track_looked,
+    input logic [2:0] issue_record,
     // Key table port
     input logic [RECORDS-1:0] rec_alloc,
     input logic [RECORDS-1:0] rec_busy,
+    input logic [RECORDS-1:0] rec_load,
     input logic [RECORDS-1:0] rec_commit,
+    input logic x1_active,
+    input logic [2:0] x1_record,
     input logic [31:0] key_write_en,
     input logic key_scrub,
     // Feedback match handshake
@@ -117,6 +121,18 @@ module ptr_ord_checker #(
 
   scrub_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n) key_scrub |-> key_write_en == '0);
+
+  // No op reads a record in its load cycle
+  issue_record_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && 32'(issue_record) < RECORDS |-> !rec_load[issue_record]);
+
+  x1_record_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      x1_active && 32'(x1_record) < RECORDS |-> !rec_load[x1_record]);
+
+  commit_record_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_commit & rec_load) == '0);
 
   // Match results four cycles after the issue, and only then
   match_ready_with_valid :
