@@ -72,8 +72,7 @@ module ptr_host_slot_formal #(
   always_comb assume (started_reg || !rst_n);
 
   // Change the expected slot of every op but a host delete, a clear way and an expiry
-  assign reads_expected = issue_valid &&
-      ((issue_op == OP_HOST_DELETE) || (issue_op == OP_HOST_CLEAR) || (issue_op == OP_EXPIRE));
+  assign reads_expected = (issue_op == OP_HOST_DELETE) || (issue_op == OP_HOST_CLEAR) || (issue_op == OP_EXPIRE);
   assign altered_slot = reads_expected ? expected_slot : other_slot;
 
   // Run both copies on the same inputs otherwise

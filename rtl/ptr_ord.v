@@ -230,6 +230,19 @@ module ptr_ord #(
   reg [2:0] issue_record;
   reg [SESSION_W-1:0] issue_session;
   reg [`PTR_CLORD_W-1:0] issue_clord;
+  reg [`PTR_QTY_W-1:0] issue_quantity;
+  reg [SLOT_W-1:0] issue_expected;
+  reg [2:0] order_record;
+  reg [SLOT_W-1:0] order_slot;
+  reg order_hit;
+  reg [2:0] turn_op;
+  reg [SLOT_W-1:0] turn_slot;
+  reg turn_hit;
+  reg [2:0] turn_record;
+  reg [SESSION_W-1:0] turn_session;
+  reg [`PTR_CLORD_W-1:0] turn_clord;
+  reg [`PTR_QTY_W-1:0] turn_quantity;
+  reg [SLOT_W-1:0] turn_expected;
   wire [2:0] check_record;
   wire check_maybe;
   wire check_full;
@@ -261,8 +274,8 @@ module ptr_ord #(
   wire expire_pending;
   wire [SLOT_W-1:0] expire_issue_slot;
   wire [AGE_PTR_W-1:0] expire_issue_index;
+  wire expire_turn;
   wire expire_issue;
-  wire [SLOT_W-1:0] issue_expected;
   wire walk_done;
   wire walk_open;
   wire walk_poison;
@@ -315,6 +328,7 @@ module ptr_ord #(
   reg [`PTR_QTY_W-1:0] match_quantity_reg;
   wire [BANKS*BUCKET_W-1:0] match_hash;
   wire match_lookup;
+  wire match_turn;
   wire match_issue;
 
   // Host path
@@ -326,6 +340,7 @@ module ptr_ord #(
   wire [SESSION_W-1:0] host_session;
   wire [`PTR_CLORD_W-1:0] host_clord;
   wire [BANKS*BUCKET_W-1:0] host_hash;
+  wire host_turn;
   wire host_issue;
   wire host_lookup;
   wire host_clear;
@@ -337,7 +352,9 @@ module ptr_ord #(
   wire [BUCKET_W-1:0] walk_bucket;
   wire scope_hit;
   wire [`PTR_MC_SCOPE_W-1:0] scope_code;
+  wire walk_turn;
   wire walk_issue;
+  wire walk_key_turn;
   wire walk_key;
   wire any_lookup_first;
 
@@ -373,11 +390,19 @@ module ptr_ord #(
   assign host_lookup = read_cycle && host_want_lookup && !rec_busy[REC_AUX] && !any_lookup_first && !key_commit;
 
   // Data slot, read cycles: order, then match, then expiry, then host, then walker
-  assign match_issue = read_cycle && match_busy_reg && !op_valid;
-  assign expire_issue = read_cycle && expire_pending && !op_valid && !match_issue;
-  assign host_issue = read_cycle && host_want_slot && !op_valid && !match_issue && !expire_pending;
-  assign walk_issue = read_cycle && init_done_reg && !op_valid && !match_issue && !expire_pending && !host_want_slot;
-  assign walk_key = walk_issue && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup && !key_commit;
+  // The turns of the other sources leave out the order op, which arrives
+  // late from its port, so it can take the slot in the last mux.
+  assign match_turn = read_cycle && match_busy_reg;
+  assign expire_turn = read_cycle && expire_pending && !match_turn;
+  assign host_turn = read_cycle && host_want_slot && !match_turn && !expire_pending;
+  assign walk_turn = read_cycle && init_done_reg && !match_turn && !expire_pending && !host_want_slot;
+  assign walk_key_turn = walk_turn && !rec_busy[REC_AUX] && !any_lookup_first && !host_want_lookup && !key_commit;
+
+  assign match_issue = match_turn && !op_valid;
+  assign expire_issue = expire_turn && !op_valid;
+  assign host_issue = host_turn && !op_valid;
+  assign walk_issue = walk_turn && !op_valid;
+  assign walk_key = walk_key_turn && !op_valid;
 
   assign match_ready = match_issue;
 
@@ -639,57 +664,83 @@ module ptr_ord #(
       .fault(key_fault)
   );
 
-  // Choose the op issued this cycle
-  assign issue_valid = op_valid || match_issue || expire_issue || host_issue || walk_issue;
-  assign issue_expected = expire_issue ? expire_issue_index : host_slot;
+  // Choose the op of the other sources
+  always @(*) begin
+    turn_op = OP_WALK;
+    turn_slot = walk_slot;
+    turn_hit = 1'b0;
+    turn_record = walk_key_turn ? REC_AUX : REC_NONE;
+    turn_session = {SESSION_W{1'b0}};
+    turn_clord = {`PTR_CLORD_W{1'b0}};
+    turn_quantity = op_quantity;
+    turn_expected = host_slot;
+    if (match_turn) begin
+      turn_op = OP_MATCH;
+      turn_record = match_select_reg ? REC_MATCH1 : REC_MATCH0;
+      turn_slot = rec_hit_slot[turn_record*SLOT_W+:SLOT_W];
+      turn_hit = rec_hit[turn_record];
+      turn_session = match_session_reg;
+      turn_clord = match_clord_reg;
+      turn_quantity = match_quantity_reg;
+    end else if (expire_turn) begin
+      turn_op = OP_EXPIRE;
+      turn_record = REC_NONE;
+      turn_slot = expire_issue_slot;
+      turn_expected = expire_issue_index;
+    end else if (host_turn) begin
+      turn_session = host_session;
+      turn_clord   = host_clord;
+      if (host_keyed && host_clear) begin
+        turn_op = OP_HOST_CLEAR;
+        turn_record = REC_AUX;
+        turn_slot = rec_way_slot[REC_AUX*SLOT_W+:SLOT_W];
+      end else if (host_keyed) begin
+        turn_op = OP_HOST_DELETE;
+        turn_record = REC_AUX;
+        turn_slot = rec_hit_slot[REC_AUX*SLOT_W+:SLOT_W];
+        turn_hit = rec_hit[REC_AUX];
+      end else begin
+        turn_op = host_read ? OP_HOST_READ : OP_HOST_CHECK;
+        turn_record = REC_NONE;
+        turn_slot = host_slot;
+      end
+    end
+  end
+
+  // Find the record of the order op
+  always @(*) begin
+    order_record = REC_NONE;
+    order_slot = {SLOT_W{1'b0}};
+    order_hit = 1'b0;
+    if (track_issue_cycle != 2'b00) begin
+      order_record = order_track ? REC_ORDER1 : REC_ORDER0;
+      order_slot = rec_hit_slot[order_record*SLOT_W+:SLOT_W];
+      order_hit = rec_hit[order_record];
+    end
+  end
+
+  // Issue the order op ahead of every other source
+  assign issue_valid = op_valid || match_turn || expire_turn || host_turn || walk_turn;
 
   always @(*) begin
-    issue_op = OP_WALK;
-    issue_slot = walk_slot;
-    issue_hit = 1'b0;
-    issue_record = walk_key ? REC_AUX : REC_NONE;
-    issue_session = {SESSION_W{1'b0}};
-    issue_clord = {`PTR_CLORD_W{1'b0}};
     if (op_valid) begin
       issue_op = OP_ORDER;
+      issue_slot = order_slot;
+      issue_hit = order_hit;
+      issue_record = order_record;
       issue_session = op_session;
       issue_clord = op_clord;
-      if (track_issue_cycle != 2'b00) begin
-        issue_record = order_track ? REC_ORDER1 : REC_ORDER0;
-        issue_slot = rec_hit_slot[issue_record*SLOT_W+:SLOT_W];
-        issue_hit = rec_hit[issue_record];
-      end else begin
-        issue_record = REC_NONE;
-        issue_slot   = {SLOT_W{1'b0}};
-      end
-    end else if (match_issue) begin
-      issue_op = OP_MATCH;
-      issue_record = match_select_reg ? REC_MATCH1 : REC_MATCH0;
-      issue_slot = rec_hit_slot[issue_record*SLOT_W+:SLOT_W];
-      issue_hit = rec_hit[issue_record];
-      issue_session = match_session_reg;
-      issue_clord = match_clord_reg;
-    end else if (expire_issue) begin
-      issue_op = OP_EXPIRE;
-      issue_record = REC_NONE;
-      issue_slot = expire_issue_slot;
-    end else if (host_issue) begin
-      issue_session = host_session;
-      issue_clord   = host_clord;
-      if (host_keyed && host_clear) begin
-        issue_op = OP_HOST_CLEAR;
-        issue_record = REC_AUX;
-        issue_slot = rec_way_slot[REC_AUX*SLOT_W+:SLOT_W];
-      end else if (host_keyed) begin
-        issue_op = OP_HOST_DELETE;
-        issue_record = REC_AUX;
-        issue_slot = rec_hit_slot[REC_AUX*SLOT_W+:SLOT_W];
-        issue_hit = rec_hit[REC_AUX];
-      end else begin
-        issue_op = host_read ? OP_HOST_READ : OP_HOST_CHECK;
-        issue_record = REC_NONE;
-        issue_slot = host_slot;
-      end
+      issue_quantity = op_quantity;
+      issue_expected = host_slot;
+    end else begin
+      issue_op = turn_op;
+      issue_slot = turn_slot;
+      issue_hit = turn_hit;
+      issue_record = turn_record;
+      issue_session = turn_session;
+      issue_clord = turn_clord;
+      issue_quantity = turn_quantity;
+      issue_expected = turn_expected;
     end
   end
 
@@ -719,7 +770,7 @@ module ptr_ord #(
       .issue_instrument(op_instrument),
       .issue_side(op_side),
       .issue_price(op_price),
-      .issue_quantity(match_issue ? match_quantity_reg : op_quantity),
+      .issue_quantity(issue_quantity),
       .issue_match_kind(match_kind_reg),
       .issue_expected_slot(issue_expected),
       .check_record(check_record),

@@ -269,8 +269,9 @@ module ptr_ord_pipe #(
     end
   end
 
+  // Take the descriptor in every read cycle, because E copies it only with r_valid_reg
   always @(posedge clk) begin
-    if (issue_valid) begin
+    if (read_cycle) begin
       r_desc_reg <= issue_desc;
     end
     if (!read_cycle && r_valid_reg) begin
