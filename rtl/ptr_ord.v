@@ -340,6 +340,7 @@ module ptr_ord #(
   wire [SESSION_W-1:0] host_session;
   wire [`PTR_CLORD_W-1:0] host_clord;
   wire [BANKS*BUCKET_W-1:0] host_hash;
+  wire [BANKS*BUCKET_W-1:0] aux_bucket;
   wire host_turn;
   wire host_issue;
   wire host_lookup;
@@ -430,8 +431,10 @@ module ptr_ord #(
     end
   end
 
+  // Take the match fields in every cycle until a lookup holds them, so that
+  // match_valid stays off their enables
   always @(posedge clk) begin
-    if (match_lookup) begin
+    if (!match_busy_reg) begin
       match_kind_reg <= match_kind;
       match_session_reg <= match_session;
       match_clord_reg <= match_clord;
@@ -484,7 +487,12 @@ module ptr_ord #(
   assign rec_alloc[REC_AUX] = host_lookup || walk_key;
   assign rec_alloc_clear = {host_lookup && host_clear, {(RECORDS - 1) {1'b0}}};
 
-  assign rec_alloc_bucket = {host_lookup ? host_hash : {BANKS{walk_bucket}}, match_hash, match_hash, track_bucket};
+  // Pick the auxiliary bucket by the host request alone
+  // A walker visit looks up only while no host lookup is wanted, so the
+  // grant need not steer this mux.
+  assign aux_bucket = host_want_lookup ? host_hash : {BANKS{walk_bucket}};
+
+  assign rec_alloc_bucket = {aux_bucket, match_hash, match_hash, track_bucket};
   assign rec_alloc_session = {host_session, match_session, match_session, track_session};
   assign rec_alloc_clord = {host_clord, match_clord, match_clord, track_clord};
 
@@ -581,6 +589,7 @@ module ptr_ord #(
       .read_en(key_read_en),
       .read_scrub(rec_alloc[REC_AUX]),
       .read_bucket(key_read_bucket),
+      .scrub_bucket(aux_bucket),
       .search_session(key_search_session_reg),
       .search_clord(key_search_clord_reg),
       .write_en(key_write_en),

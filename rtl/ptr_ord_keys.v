@@ -21,6 +21,8 @@ module ptr_ord_keys #(
     input wire read_en,
     input wire read_scrub,
     input wire [4*BUCKET_W-1:0] read_bucket,
+    // Bucket of an auxiliary lookup, whenever one is granted
+    input wire [4*BUCKET_W-1:0] scrub_bucket,
     // Key searched in the read data, the cycle after read_en
     input wire [SESSION_W-1:0] search_session,
     input wire [`PTR_CLORD_W-1:0] search_clord,
@@ -76,9 +78,7 @@ module ptr_ord_keys #(
   end
 
   always @(posedge clk) begin
-    if (read_en) begin
-      scrub_bucket_reg <= read_bucket;
-    end
+    scrub_bucket_reg <= scrub_bucket;
   end
 
   genvar bank;

@@ -197,12 +197,17 @@ module ptr_ord_record #(
   end
 
   // Hold the key, the buckets and the search state
+  // A free record takes the key and buckets offered in every cycle, so that
+  // the lookup grant stays off these enables. Nothing reads them until the
+  // record is busy.
   always @(posedge clk) begin
-    if (alloc) begin
+    if (!busy_reg) begin
       bucket_reg  <= alloc_bucket;
       session_reg <= alloc_session;
       clord_reg   <= alloc_clord;
-      way_reg     <= alloc_way;
+    end
+    if (alloc) begin
+      way_reg <= alloc_way;
     end
     match_reg      <= match_next;
     used_reg       <= used_next;

@@ -380,9 +380,11 @@ passed. The project's grid passed at all eight.
   `ptr_ord` grants it the key port or the data slot. The `ptr_host_slot`
   tasks of `make formal` prove that the slot, which `ptr_ord_pipe` also
   takes as the expected slot of every op but an expiry, acts on the
-  pipeline only through ops issued on a host grant. That `ptr_ord` reads
+  pipeline only through ops issued on a host grant. That `ptr_ord` acts on
   the op, way and buckets only on a grant is seen in its RTL and is not
-  proved.
+  proved. A free key record and the scrub bucket register load the host
+  key and buckets in every cycle, but a grant loads them again before they
+  are read.
 - On two cores CI spends most of its time building models. On revision
   5cad20d the tests started about 67 of its 82 minutes in, after the
   coverage models, the mutants and the proofs, and they took 15 minutes.
