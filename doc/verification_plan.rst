@@ -1438,8 +1438,10 @@ simulation.
    * - ``ptr_host_slot prove``
      - smtbmc bitwuzla, k-induction at depth 2
      - Two copies of ``ptr_ord_pipe`` (2 orders) on the same inputs, whose
-       expected slots differ in every op but a host delete, a clear way and
-       an expiry, have equal outputs
+       expected slots differ in every cycle whose op is not a host delete, a
+       clear way or an expiry, have equal outputs. The op is taken as it
+       stands whether or not it issues, because the pipeline loads the
+       descriptor in every read cycle and uses it only with an issue
    * - ``ptr_host_slot issue``
      - smtbmc bitwuzla, k-induction at depth 2
      - In ``ptr_ord`` (16 orders, RAM macros as black boxes) every host op

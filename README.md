@@ -222,23 +222,28 @@ route at a time on a 24 GB host, so keep `PNR_JOBS` at 1 there. A plain
 `make pnr` lays the eight units out one after another and takes most of a
 day.
 
-The table gives one run per unit, with times in ps.
+The table gives the newest run of each unit, with times in ps. A run is
+named by the revision it was made from, and the RTL of each unit has not
+changed since its run.
 
-| Unit | Revision of the run | Cells (macros), area | Setup WNS / TNS at WC, BC | Hold WNS / TNS at WC, BC | DRC | Unrouted | Power grid | Result |
+| Unit | Revision of the run | Cells (macros), area | Setup WNS / TNS at WC, BC | Hold WNS / TNS at WC, BC | DRC | Unrouted, open pins | Power grid | Result |
 |---|---|---|---|---|---|---|---|---|
-| `ptr_ingress` | 7f17991 | 8,707 (2), 1,195.7 µm² | +58.0 / 0, +207.4 / 0 | +39.9 / 0, +7.0 / 0 | 0 | 0 | VDD, VSS passed | Clean |
-| `ptr_chk` | a12cb6e | 24,793 (4), 3,280.4 µm² | +54.8 / 0, +160.7 / 0 | +44.0 / 0, +6.5 / 0 | 0 | 0 | VDD, VSS passed | Clean |
-| `ptr_egress` | bd669e7 | 21,773 (6), 3,463.7 µm² | +102.6 / 0, +235.9 / 0 | +38.8 / 0, +4.4 / 0 | 0 | 0 | VDD, VSS passed | Clean |
-| `ptr_fb` | 7f17991 | 32,216 (2), 4,249.4 µm² | +18.1 / 0, +226.6 / 0 | +42.2 / 0, +5.0 / 0 | 0 | 0 | VDD, VSS passed | Clean |
-| `ptr_ref` | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING |
-| `ptr_exp` | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING |
-| `ptr_ctl` | 53a6dde | 33,433 (0), 4,081.9 µm² | +51.2 / 0, +226.1 / 0 | +27.0 / 0, +3.2 / 0 | 0 | 0 | VDD, VSS passed | Clean |
-| `ptr_ord` | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING |
+| `ptr_ingress` | 7f17991 | 8,707 (2), 1,195.7 µm² | +58.0 / 0, +207.4 / 0 | +39.9 / 0, +7.0 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_chk` | c4d1025 | 25,514 (4), 3,333.0 µm² | +52.8 / 0, +159.2 / 0 | +44.4 / 0, +6.3 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
+| `ptr_egress` | bd669e7 | 21,773 (6), 3,463.7 µm² | +102.6 / 0, +235.9 / 0 | +38.8 / 0, +4.4 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_fb` | 7f17991 | 32,216 (2), 4,249.4 µm² | +18.1 / 0, +226.6 / 0 | +42.2 / 0, +5.0 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_ref` | 9c0e9df | 74,480 (46), 36,865.5 µm² | +37.2 / 0, +191.1 / 0 | +39.2 / 0, +3.8 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
+| `ptr_exp` | c4d1025 | 80,652 (87), 33,193.2 µm² | +26.7 / 0, +210.4 / 0 | +20.0 / 0, +9.1 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
+| `ptr_ctl` | 53a6dde | 33,433 (0), 4,081.9 µm² | +51.2 / 0, +226.1 / 0 | +27.0 / 0, +3.2 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_ord` | None whole | See Known issues | | | | | | Fails setup |
 
-The RTL of `ptr_ingress`, `ptr_chk`, `ptr_egress` and `ptr_fb` has not
-changed since their runs. Those four runs were summarized before the final
-report counted unconstrained ports and endpoints and reported the clock
-period, so these three checks have not been run on them.
+The runs of `ptr_ingress`, `ptr_egress`, `ptr_fb` and `ptr_ctl`
+predate three changes of the flow: the count of open pins, the empty run
+folder, and the 30 ps hold guard at outputs during the repair after global
+routing (10 ps before). The first three also predate the counts of
+unconstrained ports and endpoints and the clock period in the final
+report. Their figures were taken as the table gives them, and the new
+checks have not been run on them.
 
 ### Cells per submodule
 
