@@ -69,10 +69,14 @@ ifneq ($(filter $(DESIGN_NAME),ptr_ref ptr_exp ptr_ord),)
 export PTR_RAIL_CUT_PITCH = 0.216
 endif
 
-# Space the 52 macros of ptr_ord 5 um apart, as those of ptr_exp
+# Space the 52 macros of ptr_ord 5 um apart, as those of ptr_exp, in a core
+# 45% used. At 25% the core was 854 um square, and after placement the
+# worst setup slack was -1,490 ps, mostly in wires between macros and to the
+# ports. At 45% (a core 637 um square) it was -702 ps.
 ifeq ($(DESIGN_NAME),ptr_ord)
 export MACRO_PLACE_HALO = 5 5
 export MACRO_BLOCKAGE_HALO = 1
+export CORE_UTILIZATION = 45
 endif
 
 # Place the pins of ptr_ctl on every fourth track of M4 to M7. With the

@@ -188,10 +188,11 @@ A few units have settings of their own in `syn/config.mk`:
 | `ptr_exp` | Macros 5 µm apart with a 1 µm blockage | Packed, the 87 macros left no rows between them, and hold buffers found no site (DPL-0036). A 10 µm halo leaves the macro placer too little room (MPL-0065) |
 | `ptr_exp` | Clock tree without dummy loads | Detailed placement found no site within reach for a dummy load (DPL-0036) |
 | `ptr_exp` | Pins on the left edge only, core 35% used | With pins on every edge, the flops of the fault output were placed at far corners, where their clock came 430 ps after the flops near the tree's balance point, and the output missed its budget by 170 ps after clock tree synthesis |
-| `ptr_exp` | Setup repaired with 20 ps to spare (`SETUP_SLACK_MARGIN`) | Repaired to zero, the position-table address path from the increase inputs came out 7.7 ps short after global routing |
+| `ptr_exp` | Setup repaired with 50 ps and hold with 20 ps to spare (`SETUP_SLACK_MARGIN`, `HOLD_SLACK_MARGIN`) | With 20 ps, the position-table address path from the increase inputs had +17.9 ps after global routing and −12.1 ps after detailed routing, and with 10 ps of hold margin one flop-to-flop path of the position pipeline ended at −0.1 ps at BC |
 | `ptr_ctl` | Pins on every fourth track of M4 to M7 | With the platform's settings its 2,770 pin bits, most of them host response buses, took every second M4 and M5 track along the left and bottom edges, and detailed routing stopped with several times the violations of other units |
 | `ptr_ctl` | Placement density 0.4 | At 0.5 its read-select cells packed up to 1,550 signal pins into a 10 µm square against 1,270 on `ptr_chk` and filled only two thirds of the core. At 0.4 its pins per area match `ptr_chk` and 15% of the core is spare |
 | `ptr_ord` | Macros 5 µm apart with a 1 µm blockage | As on `ptr_exp` |
+| `ptr_ord` | Core 45% used | At 25% the core was 854 µm square and the worst setup slack after placement was −1,490 ps, mostly in wires between macros and to the ports. At 45% it was −702 ps (see Known issues) |
 | `ptr_ref`, `ptr_exp`, `ptr_ord` | M1 to M2 rail cuts every 0.216 µm (`PTR_RAIL_CUT_PITCH`) | Router memory (see below) |
 
 Every unit repairs hold with 10 ps to spare (`HOLD_SLACK_MARGIN`), because
@@ -230,17 +231,17 @@ changed since its run.
 |---|---|---|---|---|---|---|---|---|
 | `ptr_ingress` | 7f17991 | 8,707 (2), 1,195.7 µm² | +58.0 / 0, +207.4 / 0 | +39.9 / 0, +7.0 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
 | `ptr_chk` | c4d1025 | 25,514 (4), 3,333.0 µm² | +52.8 / 0, +159.2 / 0 | +44.4 / 0, +6.3 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
-| `ptr_egress` | bd669e7 | 21,773 (6), 3,463.7 µm² | +102.6 / 0, +235.9 / 0 | +38.8 / 0, +4.4 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_egress` | b981c12 | 22,136 (6), 3,490.2 µm² | +64.5 / 0, +215.5 / 0 | +38.7 / 0, +3.7 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_fb` | 7f17991 | 32,216 (2), 4,249.4 µm² | +18.1 / 0, +226.6 / 0 | +42.2 / 0, +5.0 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
 | `ptr_ref` | 9c0e9df | 74,480 (46), 36,865.5 µm² | +37.2 / 0, +191.1 / 0 | +39.2 / 0, +3.8 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_exp` | c4d1025 | 80,652 (87), 33,193.2 µm² | +26.7 / 0, +210.4 / 0 | +20.0 / 0, +9.1 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_ctl` | 53a6dde | 33,433 (0), 4,081.9 µm² | +51.2 / 0, +226.1 / 0 | +27.0 / 0, +3.2 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
 | `ptr_ord` | None whole | See Known issues | | | | | | Fails setup |
 
-The runs of `ptr_ingress`, `ptr_egress`, `ptr_fb` and `ptr_ctl`
+The runs of `ptr_ingress`, `ptr_fb` and `ptr_ctl`
 predate three changes of the flow: the count of open pins, the empty run
 folder, and the 30 ps hold guard at outputs during the repair after global
-routing (10 ps before). The first three also predate the counts of
+routing (10 ps before). The first two also predate the counts of
 unconstrained ports and endpoints and the clock period in the final
 report. Their figures were taken as the table gives them, and the new
 checks have not been run on them.
@@ -332,11 +333,39 @@ passed. The project's grid passed at all eight.
 
 ## Known issues
 
-- Layout: `ptr_ref`, `ptr_exp`, `ptr_ctl` and `ptr_ord` have not passed
-  `make pnr` on this revision. Their results are PENDING (see Unit
-  layouts). Until `ptr_ctl` passes, its APB and `irq` outputs have not been
-  timed against the 50 ps output hold of the chip outputs, which the other
-  chip outputs meet.
+- Layout: `ptr_ord` misses setup by far, so `make pnr` fails. Its
+  layouts stopped short of routing, and the figures are the flow's own
+  reports at WC with wires estimated from placement:
+
+  | RTL | Core | After placement, WNS / TNS | After clock tree synthesis, WNS / TNS |
+  |---|---|---|---|
+  | f83d5b0 | 25% used, 854 µm square | −1,798.6 / −1,037,154 ps | −1,381.7 / −1,060,186 ps |
+  | b981c12 | 25% used | −1,490.4 / −497,947 ps | −1,251.5 / −712,814 ps |
+  | b981c12 | 45% used, 637 µm square | −701.7 / −100,415 ps | Not run |
+
+  The first run went on into global routing, where timing repair stood at
+  −1,206 ps after 70 minutes when the host's memory limit ended it, so it
+  is not counted as an attempt. The second was run to clock tree synthesis
+  and the third to placement, to measure the changes between them. No
+  layout with the 45% core has been routed. Before placement the unit alone
+  had +179.2 ps (`make cells`, revision 6505aa4), so the logic of its worst
+  paths takes most of the cycle and the wires across a field of 52 macros
+  take the rest. The RTL of b981c12 no longer sends `rst_n`, `phase` or
+  `op_valid` into the table enables and the data-table address, and no
+  longer takes a key record's outputs through its load multiplexer. What
+  fails at placement at 25% is mostly the key-table read data, which in the
+  same cycle is checked, corrected and written back, loaded into the key
+  records and classed into the key-error fault (worst −1,490 ps), the
+  `match_clord` and `match_valid` inputs to the key-table address, the
+  `age_timeout`, `commit_accept` and `op_valid` inputs to the age queue,
+  free-slot list and data table, and flop-to-port paths that cross the
+  core. The key-table paths need the decode and the fault classing moved
+  into a cycle of their own, which changes when a corrected word is
+  written back and has not been done.
+- Layout: `ptr_ingress`, `ptr_fb` and `ptr_ctl` were not laid out again
+  after the flow changes listed under Unit layouts. Until they are, `make
+  pnr` at this revision has passed for `ptr_ref`, `ptr_exp`, `ptr_chk` and
+  `ptr_egress` only.
 - Power grid: on the floorplan of `ptr_ord` (`make grid`) every macro was
   joined, but the VDD check failed on one row of standard cells under a
   row of macros. The rows ended 2 µm from the macros, where the grid cuts
