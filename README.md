@@ -125,8 +125,8 @@ Other targets run outside CI:
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4, before the change of `ptr_ctl` on this revision (`make cells`); `ptr_fb` 26,215 and 2 and `ptr_ingress` 5,988 and 2 on revision 7f17991, `ptr_chk` 18,973 and 4 on revision a12cb6e, `ptr_egress` 15,520 and 6 on revision bd669e7, all with this revision's RTL of the unit (the synthesis step of `make pnr`); `ptr_ref` 36,919 and 46 on an earlier revision, before its count records | `make cells`, `make pnr` |
 | Worst setup slack of a unit alone at the slow corner, minimum sizes, before placement | ≥ 0 | `ptr_exp` +188.5 ps, `ptr_ord` +179.2 ps, `ptr_ctl` +172.7 ps on revision 6505aa4 | `make cells` |
-| Cells after synthesis of `ptr_top`, full size, units kept | — | 335,208 cells and 380 macros: `ptr_ord` 95,844, `ptr_ctl` 77,455, `ptr_ref` 52,986, `ptr_exp` 39,718, `ptr_fb` 27,259, `ptr_chk` 19,010, `ptr_egress` 16,821, `ptr_ingress` 6,115, on revision 17a3559 | `make synth` |
-| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revision 17a3559 | `make synth` |
+| Cells after synthesis of `ptr_top`, full size, units kept | — | 335,208 cells and 380 macros: `ptr_ord` 95,844, `ptr_ctl` 77,455, `ptr_ref` 52,986, `ptr_exp` 39,718, `ptr_fb` 27,259, `ptr_chk` 19,010, `ptr_egress` 16,821, `ptr_ingress` 6,115, on revision 17a3559 and again on dec82ee with the same RTL, before the change of `ptr_ord` in b981c12 | `make synth` |
+| Worst setup slack of `ptr_top` at the slow corner, full size | ≥ 0 | +447.0 ps after pre-placement fan-out buffering, −3,250.8 ps before; no placement or wires; revisions 17a3559 and dec82ee, not run since the change of `ptr_ord` | `make synth` |
 | Cells after synthesis of `ptr_top`, minimum sizes, units kept | — | 222,776 cells and 199 macros: `ptr_ord` 47,468, `ptr_ref` 42,065, `ptr_exp` 38,350, `ptr_ctl` 28,318, `ptr_fb` 26,211, `ptr_chk` 18,979, `ptr_egress` 15,381, `ptr_ingress` 6,004, on revision 17a3559 | `make gls` (its synthesis step) |
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 17a3559 | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 17a3559 | `make gls` |
@@ -376,7 +376,9 @@ passed. The project's grid passed at all eight.
   run, and its VSS check has never run.
 - `ptr_ord` is still past its 40,000-cell aim at the minimum sizes: 47,860
   cells and 52 macros flattened on revision 6505aa4
-  (`make cells CELL_UNITS=ptr_ord`), down from 59,919 on revision 7f41e4f.
+  (`make cells CELL_UNITS=ptr_ord`), down from 59,919 on revision 7f41e4f,
+  and 47,502 in the synthesis step of its layout on revision b981c12. The
+  breakdown below is that of 6505aa4.
   The order records no longer hold key words (each record fell from about
   4,600 cells to 1,447, and the key write stage from 6,144 to 2,013), but
   the concurrent mass cancel and the age-queue slot check added about 5,000
