@@ -118,9 +118,9 @@ Other targets run outside CI:
 | Order table full at `NUM_ORDERS` open orders | No reject at the rated load | 0 table-full rejects at 4,096 open orders, random and sequential keys, with churn | `make test` |
 | Scrub period, with `m_client` held low and feedback at full rate | Every entry within 2^20 cycles at full load | 505,860 cycles for the slowest table (free-slot list); 81,939 for the instrument table; `CNT_ECC_SINGLE` 21 for 21 planted errors; measured on revision 7f41e4f and not again since the position scrubber began to read one way per op, which makes its pass 262,144 cycles at the default sizes by the design's pace | `make scrub` |
 | `CNT_ECC_SINGLE` after a corrected read | Within 32 cycles of the read | Each of 18 planted words, one in every table and bank, shown by the first read of the counter set up 3 to 10 cycles after its rewrite or busy clear (`ecc_count_latency`) | `make test` |
-| Line coverage of `rtl/` | 90% | 98.4% (684 of 695 points, 6 excluded with reasons) on revision d1408f6 | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.6% (1,392 of 1,412) on revision d1408f6 | `make coverage` |
-| Cover points of the verification plan | Every one hit | 55 of 55 on revision d1408f6, with 191 tests passing and none expected to fail | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.4% (689 of 700 points, 6 excluded with reasons) on revision d5ae8a6 | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.6% (1,398 of 1,418) on revision d5ae8a6 | `make coverage` |
+| Cover points of the verification plan | Every one hit | 55 of 55 on revision d5ae8a6, with 191 tests passing and none expected to fail | `make coverage` |
 | Formal proofs | Pass | 16 SymbiYosys tasks pass: 4 unbounded by PDR, 3 by k-induction (exposure at depth 4, the host slot of the order pipeline at depth 2), egress order and timing bounded at 48 and 72 cycles, the free list at 40, 6 covers at 12 to 60 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 21 killed, 8 proved equivalent, 1 waived (row 21) | `make mutants`, `make formal` |
 | Cells after synthesis of each unit alone, minimum sizes | — | `ptr_ord` 47,860 and 52 macros, `ptr_exp` 37,545 and 87, `ptr_ctl` 28,634 on revision 6505aa4, before the change of `ptr_ctl` on this revision (`make cells`); `ptr_fb` 26,215 and 2 and `ptr_ingress` 5,988 and 2 on revision 7f17991, `ptr_chk` 18,973 and 4 on revision a12cb6e, `ptr_egress` 15,520 and 6 on revision bd669e7, all with this revision's RTL of the unit (the synthesis step of `make pnr`); `ptr_ref` 36,919 and 46 on an earlier revision, before its count records | `make cells`, `make pnr` |
@@ -131,7 +131,7 @@ Other targets run outside CI:
 | Worst setup slack of `ptr_top` at the slow corner, minimum sizes | ≥ 0 | +537.5 ps after pre-placement fan-out buffering, +381.9 ps before; no placement or wires; revision 17a3559 | `make gls` (its synthesis step) |
 | Gate-level reset, minimum sizes | Every control output known after reset | Known after reset from X, with the SRAMs at X and at random, on revision 17a3559 | `make gls` |
 | Gate-level smoke test, minimum sizes | Passes against the model | Passes on the netlist of revision 17a3559 with every flop started at a random bit; started from X it fails by X pessimism (see Known issues) | `make gls` |
-| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 17 min 47 s on eight cores, 91 minutes of CPU time (revision 6505aa4); on revision d1408f6 it passed in 36 min 45 s, 108 minutes of CPU time, on eight cores that it shared at a lower priority with a layout and a gate-level run, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
+| Wall time of `bash .ci/run` from a fresh clone with an empty HOME | 30 minutes on eight cores | Passed in 8 min 26 s on eight cores, 48 minutes of CPU time, in a fresh clone but with a HOME whose Python already held the packages (revision d5ae8a6); 17 min 47 s, 91 minutes of CPU time, with an empty HOME (revision 6505aa4); on revision d1408f6 it passed in 36 min 45 s, 108 minutes of CPU time, on eight cores that it shared at a lower priority with a layout and a gate-level run, which is no measure of its own time; 22 min 32 s on six (`taskset -c 2-7`, revision 13eee1f) | `make ci` |
 | The same under `taskset -c 0,1` | Within 90 minutes on two cores | Passed in 82 min 16 s, 126 minutes of CPU time (revision 5cad20d, with a layout running on the other six cores) | `make ci` |
 
 ### Unit layouts
