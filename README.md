@@ -195,15 +195,17 @@ A few units have settings of their own in `syn/config.mk`:
 | `ptr_ord` | Core 45% used | At 25% the core was 854 µm square and the worst setup slack after placement was −1,490 ps, mostly in wires between macros and to the ports. At 45% it was −702 ps (see Known issues) |
 | `ptr_ref`, `ptr_exp`, `ptr_ord` | M1 to M2 rail cuts every 0.216 µm (`PTR_RAIL_CUT_PITCH`) | Router memory (see below) |
 
-Every unit repairs hold with 10 ps to spare (`HOLD_SLACK_MARGIN`), because
-detailed routing moves the slack at the macro data pins by several
-picoseconds after repair. The repair after global routing also times clock
-wires estimated from the global route, and at BC the routed clock tree
-comes out faster than that estimate, more at the flops than at the macros
-(37 ps against 12 ps on `ptr_fb`). `syn/grt_guard.tcl` therefore reads
-`syn/constraint.sdc` with `PTR_HOLD_GUARD` set for that repair, which adds
-30 ps to the hold uncertainty at every macro clock pin and tightens every
-output's minimum delay by 10 ps, and reads it again without the guard
+Every unit but `ptr_exp` repairs hold with 10 ps to spare
+(`HOLD_SLACK_MARGIN`), because detailed routing moves the slack at the
+macro data pins by several picoseconds after repair. The repair after
+global routing also times clock wires estimated from the global route, and
+at BC the routed clock tree comes out faster than that estimate, more at
+the flops than at the macros (37 ps against 12 ps on `ptr_fb`). The
+estimate also overstates the wire from an output buffer to its port (on
+`ptr_ref` an output repaired to +21.3 ps ended at −1.4 ps). `syn/grt_guard.tcl`
+therefore reads `syn/constraint.sdc` with `PTR_HOLD_GUARD` set for that
+repair, which adds 30 ps to the hold uncertainty at every macro clock pin
+and tightens every output's minimum delay by 30 ps, and reads it again without the guard
 afterwards, so that every later step and the final figures use the budgets
 as they stand. Every macro input needs 50 ps of hold, so
 `syn/repair_limit.tcl` lets timing repair add buffers up to 40% of the
