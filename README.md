@@ -234,17 +234,15 @@ changed since its run.
 | `ptr_ingress` | 4884608 | 9,277 (2), 1,237.2 µm² | +58.7 / 0, +207.4 / 0 | +41.1 / 0, +8.0 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_chk` | c4d1025 | 25,514 (4), 3,333.0 µm² | +52.8 / 0, +159.2 / 0 | +44.4 / 0, +6.3 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_egress` | b981c12 | 22,136 (6), 3,490.2 µm² | +64.5 / 0, +215.5 / 0 | +38.7 / 0, +3.7 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
-| `ptr_fb` | 7f17991 | 32,216 (2), 4,249.4 µm² | +18.1 / 0, +226.6 / 0 | +42.2 / 0, +5.0 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
+| `ptr_fb` | 2e14278 | 32,985 (2), 4,305.4 µm² | +19.3 / 0, +213.0 / 0 | +41.9 / 0, +5.8 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_ref` | 9c0e9df | 74,480 (46), 36,865.5 µm² | +37.2 / 0, +191.1 / 0 | +39.2 / 0, +3.8 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_exp` | c4d1025 | 80,652 (87), 33,193.2 µm² | +26.7 / 0, +210.4 / 0 | +20.0 / 0, +9.1 / 0 | 0 | 0, 0 | VDD, VSS passed | Clean |
 | `ptr_ctl` | 53a6dde | 33,433 (0), 4,081.9 µm² | +51.2 / 0, +226.1 / 0 | +27.0 / 0, +3.2 / 0 | 0 | 0, not counted | VDD, VSS passed | Clean |
 | `ptr_ord` | None whole | See Known issues | | | | | | Fails setup |
 
-The runs of `ptr_fb` and `ptr_ctl` predate three changes of the flow: the
-count of open pins, the empty run folder, and the 30 ps hold guard at
-outputs during the repair after global routing (10 ps before). The run of
-`ptr_fb` also predates the counts of unconstrained ports and endpoints and
-the clock period in the final report. Their figures were taken as the table gives them, and the new
+The run of `ptr_ctl` predates three changes of the flow: the count of open
+pins, the empty run folder, and the 30 ps hold guard at outputs during the
+repair after global routing (10 ps before). Their figures were taken as the table gives them, and the new
 checks have not been run on them.
 
 ### Cells per submodule
@@ -363,10 +361,9 @@ passed. The project's grid passed at all eight.
   core. The key-table paths need the decode and the fault classing moved
   into a cycle of their own, which changes when a corrected word is
   written back and has not been done.
-- Layout: `ptr_fb` and `ptr_ctl` were not laid out again after the flow
-  changes listed under Unit layouts. Until they are, `make pnr` at this
-  revision has passed for `ptr_ingress`, `ptr_ref`, `ptr_exp`, `ptr_chk`
-  and `ptr_egress` only.
+- Layout: `ptr_ctl` was not laid out again after the flow changes listed
+  under Unit layouts. Until it is, `make pnr` at this revision has passed
+  for every unit but `ptr_ctl` and `ptr_ord`.
 - Power grid: on the floorplan of `ptr_ord` (`make grid`) every macro was
   joined, but the VDD check failed on one row of standard cells under a
   row of macros. The rows ended 2 µm from the macros, where the grid cuts
